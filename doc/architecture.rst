@@ -1,0 +1,188 @@
+===================================
+Dziggetai-TDEC microarchitecture
+===================================
+
+The decoder is built from NW identical SISO workers that run in lock step,
+one memory row per cycle, around an in-place extrinsic memory reached through
+a pipelined permutation crossbar. The build size NW is a compile-time define
+(``DZG_NW``): 32 for the product and for synthesis, 8 for layout and 4 for the
+formal harnesses. Every memory is sized for K = 6,144 whatever NW is. The
+decoding arithmetic is specified in the interface specification, section 4.
+
+1. Block diagram
+================
+
+The units and their main connections are shown below.
+
+::
+
+              +-------------+     +-------------------+
+   s_axis --->| ingress     |---->| llrbuf            |----- sys, par --------+
+   128 b      | checks,pack |     | 2 halves x NW     |                       |
+              +------+------+     +-------------------+                       v
+                     | descriptor                                    +-----------------+
+                     v                                               | siso x NW       |
+              +-------------+  hi_cfg, step  +----------+  lanes     | BMU, 3 x ACSO,  |
+   s_axil <-->| regs        |   +----------->| qpp      |-------+    | alpha LIFO, LLR |
+   32 b       +-------------+   |            +----------+       |    +--+-----------+--+
+                     ^          |                               v       |  ext word | NII
+                     |    +-----+------+                   +---------+  |           v
+                     +----| iterctl,   |                   | xbar    |<-+     +-----------+
+                          | sched      |                   | rd + wr |        | nii_store |
+                          +-----+------+                   +----+----+        +-----------+
+                                | status                        |
+                                v                               v
+              +-------------+                            +-------------+
+   m_axis <---| egress      |<------ hard bits ----------| extmem      |
+   64 b       | hard bits,  |                            | NW lanes    |
+              | pack, CRC   |                            | 1R1W        |
+              +-------------+                            +-------------+
+
+2. Memory organization
+======================
+
+A natural position k = bW + r (logical bank b, row r < W) is stored in lane
+(r div R) N + b at lane row r mod R, where R = 6144 / NW. The quotient
+r div R is the fold. Folds exist only for N = 8 and 16 at NW = 32, and only
+where W > R. The fold and the lane row are kept by counters, never divided.
+
+In D1 all workers touch row r = t at step t. In D2 they touch
+r(t) = (f1 t + f2 t^2) mod W in N distinct banks, because the QPP is
+contention-free for every divisor of K. Every cycle therefore has one lane row
+and one fold, shared by all workers, for reads and one for writes.
+
+The following table lists the memories at NW = 32.
+
+================  ==========================================  ============
+Memory            Organization                                Bits
+================  ==========================================  ============
+LLR buffer        2 halves x NW lanes x 36 words of 96 bits   221,184
+                  (16 rows of one stream), single port
+Tail LLRs         2 halves x 12 x 6 bits, flops               144
+Extrinsic memory  NW lanes x R rows x 14 bits (E, Ls, hard),  86,016
+                  1R1W, groups of 8 lanes with own enables
+NII store         NW lanes x 24 rows x 49 bits, 1R1W,         37,632
+                  groups of 8 lanes
+Hard-bit buffer   2 halves x NW lanes x R bits, flops         12,288
+Alpha LIFO        per worker, 2 segments x 2 x 16 entries     per worker
+================  ==========================================  ============
+
+A write enables only the lane groups of the addressed fold (``fold_groups``
+in the package). A group is at most 8 lanes, so a write never touches
+another fold of the same job. When N is below 8 there is one fold and the
+unused lanes of group 0 take don't-care data.
+
+The extrinsic word holds the extrinsic E, the channel systematic LLR and the
+latest hard decision of its position. The first D1 of a job writes the
+channel systematic LLR into the word, and every later half-iteration takes it
+from there and writes it back unchanged.
+
+3. Schedule
+===========
+
+3.1 Step control
+----------------
+
+All workers, the QPP generators, the LLR buffer and the NII store follow one
+step control stream (``step_t``) from the scheduler in ``dzg_iterctl``. Let c0
+be the first cycle of a half-iteration. Slot q (q = 0 to S0 - 1) carries step
+q of segment 0 in cycle c0 + 2q and step q - (S0 - S1) of segment 1 in cycle
+c0 + 2q + 1, so the two segments end together and segment 1 idles in slot 0
+when S1 = S0 - 1. The control of a step is presented in its slot cycle,
+called its control time, and each unit adds its own fixed latency from the
+package.
+
+The step control names the segment, the step's sub-block position and its
+place in the segment and window. A step that starts a window other than the
+first carries the location of that window's NII entry.
+
+The configuration of a half-iteration (``hi_cfg_t``) is announced by a pulse
+PRE_LEAD cycles before c0 and holds until the next announcement. A unit whose
+pipeline runs past the next announcement keeps its own copy.
+
+3.2 Timing contract
+-------------------
+
+The following table gives the cycle of every event of a step with control
+time c = c0 + 2q + s (segment s, slot q). For a step in a window whose last
+step has slot e, its write slot is p = 2e + 1 - q, and its write control time
+is c' = c0 + 2p + s. A window's steps are therefore written in descending
+order, starting in the slot after the window's last read.
+
+=====================================  =============================================
+Event                                  Cycle
+=====================================  =============================================
+Read row and lanes at extmem, xbar     c + QPP_RD_LAT
+Read data at the xbar input            c + QPP_RD_LAT + EXT_RD_LAT
+Worker input ports (ext word, Ls, Lp)  c + IN_LAT
+Write step control to qpp              c' + IN_LAT + SISO_LAT - QPP_WR_LAT
+Worker output and write lanes at xbar  c' + IN_LAT + SISO_LAT
+Write at extmem and hard-bit buffer    c' + IN_LAT + SISO_LAT + XBAR_WR_LAT
+=====================================  =============================================
+
+The last write of a half-iteration is that of the first step of segment 1's
+last window, so the next half-iteration can begin at
+
+  c0' = c0 + 2 S0 + 15 * 2 + 1 + IN_LAT + SISO_LAT + XBAR_WR_LAT - QPP_RD_LAT + 1
+
+which is c0 + 2 S0 + 46 with the package latencies: W + 46 cycles for even W
+and W + 47 for odd W, within the K/N + 48 target.
+
+3.3 Worker pipeline
+-------------------
+
+A worker retires one trellis step per cycle, alternating segments. Each of its
+three recursions (forward, acquisition, backward) is a two-stage
+add-compare-select-offset pipeline that holds one step of each segment.
+
+* The forward pass runs as the steps arrive and pushes alpha and the step
+  inputs on the alpha LIFO of its segment.
+* The acquisition step runs on the first step of each window other than the
+  first, from the NII entry stored one step into that window.
+* The backward pass of a window starts in the slot after the window's last
+  read, pops the LIFO in descending order and feeds the LLR pipeline, which
+  produces E, the pass-through systematic LLR and the hard decision.
+
+SISO_LAT is the number of cycles from the input of the first step of window
+w + 1 (the acquisition step) to the output of window w's last step. The same
+offset holds for the last window of a segment, which has no acquisition step.
+
+3.4 NII
+-------
+
+Segment-boundary values are kept per decoder in a previous and a current
+copy inside each worker, and the copies swap at the end of that decoder's
+half-iteration. Neighbours exchange them on dedicated ports. Inner-window
+values sit in the NII store, one entry per inner window and decoder, folded
+across the lanes of the worker like the other memories, and one copy is
+enough because each entry is read by the acquisition step one window before
+the backward pass rewrites it. In the first half-iteration of each decoder
+the workers use the uniform vector instead of any stored value.
+
+4. Units
+========
+
+The following table lists the units and their files.
+
+==================  ==========================================================
+Unit                Function
+==================  ==========================================================
+dzg_ingress         Header parse and checks, LLR saturation, filler forcing,
+                    packing into 16-row words, tail capture, descriptors
+dzg_llrbuf          Ping-pong LLR halves, half ownership, per-worker prefetch
+                    and per-step delivery of Ls and Lp
+dzg_iterctl         Job sequencing, geometry, half-iteration sequencing, early
+                    stop; contains the scheduler dzg_sched
+dzg_qpp             Per-job QPP setup, read head and write head for both
+                    segments, lane and fold per worker
+dzg_xbar            Pipelined NW x NW read and write permutation paths
+dzg_extmem          Extrinsic memory in lane groups
+dzg_siso            The worker, with its sub-modules
+dzg_tail            Tail vectors of both decoders
+dzg_nii_store       Inner-window NII entries
+dzg_egress          Hard-bit halves, natural-order packing, CRC, status
+dzg_regs            AXI4-Lite registers and counters
+dzg_ram_sp          Single-port RAM wrapper
+dzg_ram_1r1w        1R1W RAM wrapper
+dzg_reset_sync      Reset release synchronizer
+==================  ==========================================================

@@ -1,0 +1,511 @@
+=====================================
+Dziggetai-TDEC interface specification
+=====================================
+
+Dziggetai-TDEC (``dzg_tdec``) decodes LTE turbo code blocks of K = 40 to
+6,144 bits. A job enters on a 128-bit AXI4-Stream port as one header beat
+followed by the channel LLRs, and leaves on a 64-bit AXI4-Stream port as the
+decoded bits in natural order followed by one status beat. Jobs leave in the
+order they arrived. A 32-bit AXI4-Lite port holds the configuration, the two
+CRC polynomials, the error status and the job counters.
+
+This document specifies everything that is visible at the ports, including
+the decoding arithmetic to the bit, so that a reference model and a testbench
+can be written from it alone.
+
+1. Ports
+========
+
+1.1 Clock and reset
+-------------------
+
+The block has one clock and one reset, listed in the following table.
+
+=============  =====  ====  ==================================================
+Signal         Dir    Bits  Description
+=============  =====  ====  ==================================================
+``aclk``       in     1     Clock, 384 MHz nominal. Every port is sampled on
+                            its rising edge.
+``aresetn``    in     1     Asynchronous reset, active low. Release is
+                            synchronized inside the block.
+=============  =====  ====  ==================================================
+
+1.2 Input stream
+----------------
+
+The input port is an AXI4-Stream slave with the signals below. ``tkeep``,
+``tstrb``, ``tid``, ``tdest`` and ``tuser`` are not used.
+
+=====================  =====  ====  ===========================================
+Signal                 Dir    Bits  Description
+=====================  =====  ====  ===========================================
+``s_axis_tvalid``      in     1     Beat valid
+``s_axis_tready``      out    1     Beat accepted when both are high
+``s_axis_tdata``       in     128   Header or sixteen 8-bit LLRs
+``s_axis_tlast``       in     1     Last beat of a job
+=====================  =====  ====  ===========================================
+
+1.3 Output stream
+-----------------
+
+The output port is an AXI4-Stream master with the signals below.
+
+=====================  =====  ====  ===========================================
+Signal                 Dir    Bits  Description
+=====================  =====  ====  ===========================================
+``m_axis_tvalid``      out    1     Beat valid
+``m_axis_tready``      in     1     Beat accepted when both are high
+``m_axis_tdata``       out    64    Hard bits or status
+``m_axis_tlast``       out    1     Last beat of a job (the status beat)
+``m_axis_tuser``       out    1     High on the status beat only
+=====================  =====  ====  ===========================================
+
+Once ``m_axis_tvalid`` is high it stays high, with ``tdata``, ``tlast`` and
+``tuser`` unchanged, until the beat is accepted.
+
+1.4 Register port
+-----------------
+
+The register port is an AXI4-Lite slave with 12-bit byte addresses and 32-bit
+data. ``awprot`` and ``arprot`` are accepted and ignored.
+
+=======================  =====  ====  =========================================
+Signal                   Dir    Bits  Description
+=======================  =====  ====  =========================================
+``s_axil_awvalid``       in     1     Write address valid
+``s_axil_awready``       out    1     Write address ready
+``s_axil_awaddr``        in     12    Write byte address
+``s_axil_awprot``        in     3     Ignored
+``s_axil_wvalid``        in     1     Write data valid
+``s_axil_wready``        out    1     Write data ready
+``s_axil_wdata``         in     32    Write data
+``s_axil_wstrb``         in     4     Byte enables
+``s_axil_bvalid``        out    1     Write response valid
+``s_axil_bready``        in     1     Write response ready
+``s_axil_bresp``         out    2     Write response
+``s_axil_arvalid``       in     1     Read address valid
+``s_axil_arready``       out    1     Read address ready
+``s_axil_araddr``        in     12    Read byte address
+``s_axil_arprot``        in     3     Ignored
+``s_axil_rvalid``        out    1     Read data valid
+``s_axil_rready``        in     1     Read data ready
+``s_axil_rdata``         out    32    Read data
+``s_axil_rresp``         out    2     Read response
+=======================  =====  ====  =========================================
+
+2. Input job format
+===================
+
+2.1 Header beat
+---------------
+
+The first beat of every job is the header, laid out as follows. Bit 0 is the
+least significant bit of ``s_axis_tdata``.
+
+==========  ==========  ========================================================
+Bits        Field       Legal values
+==========  ==========  ========================================================
+15:0        tag         Any. Returned in the status beat.
+31:16       K           Multiple of 8, 40 to 6,144
+47:32       F           Filler count, 0 to 63 and less than K
+63:48       f1          QPP coefficient, odd and less than K
+79:64       f2          QPP coefficient, even and less than K
+83:80       max_iter    Maximum full iterations, 1 to 15
+84          alg         0 Log-MAP, 1 scaled max-log-MAP
+86:85       crc_sel     0 none, 1 polynomial A, 2 polynomial B, 3 illegal
+88:87       stop_mode   0 off, 1 CRC, 2 agreement, 3 CRC or agreement
+127:89      reserved    Must be zero
+==========  ==========  ========================================================
+
+The coefficients must make Pi(j) = (f1 j + f2 j^2) mod K a permutation of
+0 to K - 1. The block checks only the ranges and parities above. A pair that
+passes these checks but is not a permutation decodes to unspecified bits,
+with unspecified iterations and CRC verdict, and never affects another job.
+
+2.2 LLR beats
+-------------
+
+After the header come the 3K + 12 channel LLRs, sixteen per beat. LLR number
+n (counted from 0) is in beat 1 + floor(n / 16), bits 8 (n mod 16) + 7 to
+8 (n mod 16). Unused bytes of the last beat must be zero and are ignored.
+A job therefore has 1 + ceil((3K + 12) / 16) beats, and ``tlast`` must be high
+on its last beat only.
+
+The LLRs come in the following order.
+
+==================  =========================================================
+LLR numbers         Content
+==================  =========================================================
+0 to K - 1          Systematic x(k), k = 0 to K - 1
+K to 2K - 1         First parity z(k), k = 0 to K - 1
+2K to 3K - 1        Second parity z'(j), j = 0 to K - 1, in interleaved order
+3K to 3K + 5        Tails of encoder 1: x(K), z(K), x(K+1), z(K+1), x(K+2), z(K+2)
+3K + 6 to 3K + 11   Tails of encoder 2: x'(K), z'(K), x'(K+1), z'(K+1), x'(K+2), z'(K+2)
+==================  =========================================================
+
+Every LLR is a two's complement byte with two fractional bits, so the value
+4 stands for 1.0. A positive LLR favours bit 0, so an ideal LLR is
+2 y / sigma^2 for a received BPSK value y = 1 - 2b plus noise of variance
+sigma^2.
+
+2.3 Filler bits
+---------------
+
+The first F bits of the code block are filler bits, known to be 0. The block
+replaces the systematic and first-parity LLRs of positions 0 to F - 1 by +31
+whatever the stream carries. The second parity is used as received.
+
+3. Output job format
+====================
+
+3.1 Hard-bit beats
+------------------
+
+A decoded job produces K - F hard bits, for natural positions F to K - 1.
+Output bit number m (m = 0 to K - F - 1, position F + m) is bit m mod 64 of
+beat floor(m / 64). Bits past the last one in the last hard-bit beat are
+zero. ``tuser`` and ``tlast`` are low on hard-bit beats.
+
+3.2 Status beat
+---------------
+
+Every job ends with one status beat, with ``tuser`` and ``tlast`` high, laid
+out as follows. A job that was rejected has the status beat only.
+
+==========  =============  ====================================================
+Bits        Field          Description
+==========  =============  ====================================================
+15:0        tag            Tag of the header
+20:16       halves         Half-iterations run, 1 to 30; 0 for a rejected job
+21          crc_checked    1 when the header selected a CRC polynomial
+22          crc_pass       1 when crc_checked and the output bits pass the CRC
+23          aborted        1 when the job was cut short by a soft reset
+27:24       err            Error code (section 6)
+31:28       reserved       Zero
+47:32       K              K of the header
+63:48       reserved       Zero
+==========  =============  ====================================================
+
+4. Decoding
+===========
+
+This section fixes the decoding arithmetic. A model that follows it gives
+the same hard bits, half-iteration count and CRC verdict as the block for
+every job.
+
+4.1 Constituent code
+--------------------
+
+Both constituent encoders are the LTE recursive systematic encoder with
+feedback 1 + D^2 + D^3 and feedforward 1 + D + D^3. Its state is three bits
+(s1, s2, s3), numbered s = 4 s1 + 2 s2 + s3. For input bit u the encoder
+computes the feedback a = u xor s2 xor s3 and the parity z = a xor s1 xor s3,
+then moves to state (a, s1, s2). During termination the input is
+u = s2 xor s3, which makes a = 0.
+
+4.2 Channel values
+------------------
+
+Every input LLR v is saturated to -31 to +31. Filler positions are then
+forced as in section 2.3. In what follows Ls(k) is the systematic LLR,
+Lp1(k) and Lp2(j) the parities and T1(0..5), T2(0..5) the tails, all in the
+range -31 to +31.
+
+4.3 Geometry
+------------
+
+The number of workers N is the largest power of two, at most 32, that divides
+K and gives K / N >= 32. The sub-block length is W = K / N. Worker i
+(i = 0 to N - 1) owns trellis steps iW to iW + W - 1 of the code it decodes.
+
+Each sub-block is split into two segments: segment 0 has steps 0 to S0 - 1 and
+segment 1 steps S0 to W - 1, with S0 = ceil(W / 2) and S1 = floor(W / 2).
+
+A segment of S steps is divided into ceil(S / 16) windows. Every window has 16
+steps except the first, which has S - 16 (ceil(S / 16) - 1) steps. For example
+a segment of 17 steps has windows of 1 and 16 steps.
+
+4.4 Half-iterations
+-------------------
+
+Decoding alternates between decoder 1 (D1), which decodes the first code on
+the natural order, and decoder 2 (D2), which decodes the second code on the
+interleaved order. Half-iterations are numbered h = 1, 2, 3 and so on; odd h is
+D1 and even h is D2. Without early stop a job runs 2 max_iter half-iterations.
+
+In D1, step t of worker i is natural position k = iW + t. It uses
+Ls(k), Lp1(k) and the a priori La(k) = E(k), and writes E(k).
+
+In D2, step t of worker i is interleaved position j = iW + t, which stands for
+natural position k = Pi(j). It uses Ls(Pi(j)), Lp2(j) and La = E(Pi(j)),
+and writes E(Pi(j)).
+
+E is the extrinsic memory, one value per natural position. In half-iteration
+1 every La is 0.
+
+4.5 Branch metrics
+------------------
+
+For step k with inputs Ls, Lp and La, the branch from state s with input
+u and parity z has the metric
+
+  gamma(s, u) = (u == 0 ? Ls + La : 0) + (z == 0 ? Lp : 0)
+
+and its partial metric, used for the LLR, is
+
+  gp(s, u) = (z == 0 ? Lp : 0).
+
+All metrics are integers in units of 0.25.
+
+4.6 The max* operator
+---------------------
+
+For Log-MAP, max*(a, b) = max(a, b) + T(|a - b|), with the correction table
+below. For max-log-MAP, T is zero everywhere.
+
+=============  ===  ===  ===  ===  ===  ===  ===  ===  ===  ======
+abs(a - b)     0    1    2    3    4    5    6    7    8    9 up
+=============  ===  ===  ===  ===  ===  ===  ===  ===  ===  ======
+T              3    2    2    2    1    1    1    1    1    0
+=============  ===  ===  ===  ===  ===  ===  ===  ===  ===  ======
+
+The table is round(4 ln(1 + exp(-d / 4))) for d in units of 0.25.
+
+4.7 Recursions
+--------------
+
+Forward and backward metrics are vectors of 8 integers, one per state.
+alpha(k) belongs to the boundary before step k and beta(k) to the boundary
+before step k, so step k joins alpha(k) to alpha(k + 1) and beta(k + 1) to
+beta(k).
+
+  alpha(k + 1)(s') = max* over the two pairs (s, u) that lead to s' of
+  alpha(k)(s) + gamma_k(s, u)
+
+  beta(k)(s) = max*( beta(k + 1)(next(s, 0)) + gamma_k(s, 0),
+  beta(k + 1)(next(s, 1)) + gamma_k(s, 1) )
+
+Since max* is symmetric, the order of its two operands does not matter. Only
+differences between the entries of a vector matter, because every output
+below is a difference. The block keeps the vectors modulo 1,024, which gives
+the same results as unbounded integers.
+
+A boundary vector is a vector normalized to state 0 and saturated: entry s is
+sat(v(s) - v(0), -64, +63) for s = 1 to 7, and entry 0 is 0. The uniform
+vector is all zero. The known-state vector is 0 for state 0 and -64 for the
+others.
+
+4.8 Initial values
+------------------
+
+Every forward and backward pass of a segment starts from a boundary vector.
+The values come from the previous half-iteration of the same decoder (the
+"previous iteration" below). In the first half-iteration of each decoder
+(h = 1 and h = 2) every value from the previous iteration is the uniform
+vector.
+
+The following table gives the start of each recursion of worker i.
+
+=========================================  =====================================
+Start                                      Value
+=========================================  =====================================
+alpha at the start of segment 0, i = 0     The known-state vector
+alpha at the start of segment 0, i > 0     Previous iteration: worker i - 1's
+                                           alpha at the end of its segment 1
+alpha at the start of segment 1            Previous iteration: worker i's alpha
+                                           at the end of its segment 0
+beta at the end of segment 0               Previous iteration: worker i's beta
+                                           at the start of its segment 1
+beta at the end of segment 1, i < N - 1    Previous iteration: worker i + 1's
+                                           beta at the start of its segment 0
+beta at the end of segment 1, i = N - 1    The tail vector of the decoder
+beta at the end of an inner window         One acquisition step (below)
+=========================================  =====================================
+
+Every value handed from one half-iteration to the next is stored as a
+boundary vector: the alpha at the end of each segment, the beta at the start
+of each segment, and the beta one step into each window other than the first.
+
+The forward pass of a segment runs over all its steps without restart.
+
+The backward pass runs window by window. For the last window of a segment it
+starts from the segment-end value of the table. For any other window w, with
+first step b of window w + 1, the acquisition step computes
+
+  beta(b) = the backward recursion over step b, from the boundary vector
+  stored for beta(b + 1) in the previous iteration,
+
+using the branch metrics of step b in the current half-iteration. The backward
+pass of window w then starts from beta(b).
+
+4.9 Tail vectors
+----------------
+
+The tail vector of decoder 1 is computed once per job from T1. Starting from
+the known-state vector at boundary K + 3, three backward steps run over tail
+steps K + 2, K + 1 and K with Ls = T1(2m), Lp = T1(2m + 1) for step K + m
+and La = 0. Each state has one branch in termination (u = s2 xor s3), so a
+step is beta(k)(s) = beta(k + 1)(next(s, u)) + gamma_k(s, u) with no max*.
+The result at boundary K, taken as a boundary vector, is the tail vector.
+Decoder 2 does the same with T2.
+
+4.10 Outputs of a step
+----------------------
+
+For step k, with alpha(k) and beta(k + 1) each normalized to state 0
+(subtract entry 0, no saturation), let
+
+  M(u) = max*-tree over s = 0 to 7 of alpha(k)(s) + gp(s, u) + beta(k + 1)(next(s, u))
+
+where the tree is ((t0, t1), (t2, t3)), ((t4, t5), (t6, t7)) with t_s the term of
+state s, each pair combined by max*. Then
+
+* Le = M(0) - M(1), the raw extrinsic;
+* Lapp = Le + Ls + La, and the hard decision is 1 when Lapp < 0, else 0;
+* for Log-MAP, E = sat(Le, -63, +63);
+* for max-log-MAP, E = sat(floor((3 Le + 2) / 4), -63, +63).
+
+E is written to the extrinsic memory at the step's natural position, and the
+hard decision is the output bit of that position for this half-iteration.
+
+4.11 Early stop
+---------------
+
+The CRC of a bit sequence is the remainder of its polynomial division by the
+selected 24-bit generator, with the first bit of the sequence as the highest
+power and a zero initial remainder. A sequence passes when the remainder is
+zero. Polynomial register format is in section 5.
+
+The early-stop mode acts as follows.
+
+* CRC (modes 1 and 3): after every D1 half-iteration the K hard decisions of
+  that half-iteration, positions 0 to K - 1, are checked. On a pass the job
+  stops with that half-iteration's bits.
+* Agreement (modes 2 and 3): after every half-iteration from h = 2 on, the
+  hard decisions are compared with those of half-iteration h - 1 at all K
+  positions. When all agree the job stops with half-iteration h's bits.
+* Otherwise the job stops after half-iteration 2 max_iter.
+
+The status field halves is the number of the half-iteration whose bits are
+output. crc_pass is computed over the K - F output bits with the polynomial
+the header selected, independently of the early-stop mode.
+
+5. Registers
+============
+
+The registers are 32 bits wide at the byte offsets below. Reads of reserved
+bits return zero. Writes use ``wstrb`` byte by byte.
+
+===========  =============  ======  ==========  ================================
+Offset       Name           Access  Reset       Description
+===========  =============  ======  ==========  ================================
+0x000        ID             RO      0x445A4754  Block identifier
+0x004        VERSION        RO      0x00010000  Version 1.0
+0x008        CONFIG         RO      NW          Bits 5:0 physical workers
+0x00C        CTRL           RW      0x00000000  Bit 0 soft_reset, bit 1
+                                                clear_counters (reads 0)
+0x010        STATUS         RO      0x00000000  Bit 0 busy, bit 1 in soft
+                                                reset, bit 2 input in packet,
+                                                bit 3 output in packet
+0x014        CRC_POLY_A     RW      0x00864CFB  Bits 23:0 polynomial A
+0x018        CRC_POLY_B     RW      0x00800063  Bits 23:0 polynomial B
+0x01C        ERR_STATUS     W1C     0x00000000  Bit e set when a job ends with
+                                                error code e, e = 1 to 11
+0x020        JOBS_IN        RO      0x00000000  Headers accepted
+0x024        JOBS_OUT       RO      0x00000000  Status beats sent
+0x028        JOBS_ERR       RO      0x00000000  Jobs rejected with codes 1 to 10
+0x02C        JOBS_ABORTED   RO      0x00000000  Jobs aborted or dropped by soft
+                                                reset
+0x030        CRC_FAILS      RO      0x00000000  Status beats with crc_checked
+                                                and not crc_pass
+===========  =============  ======  ==========  ================================
+
+A polynomial register holds the coefficients of D^23 (bit 23) down to D^0
+(bit 0) of a generator whose D^24 coefficient is 1. The reset values are
+the LTE CRC24A and CRC24B generators.
+
+The counters are 32 bits and wrap. Writing 1 to CTRL.clear_counters clears
+all five in the cycle after the write.
+
+A read or write of an offset not in the table answers SLVERR, and a read
+returns zero. A write to a read-only register answers OKAY and changes
+nothing. The two low address bits are ignored.
+
+6. Errors
+=========
+
+The header is checked when it is accepted. A job with a bad header, or whose
+``tlast`` does not come with the expected last beat, is consumed through its
+``tlast`` beat and answered by a status-only output packet, in order with the
+other jobs. When several checks fail, the lowest code is reported.
+
+=====  ============  ============================================================
+Code   Name          Cause
+=====  ============  ============================================================
+0      NONE          Job decoded
+1      K             K not a multiple of 8 or outside 40 to 6,144
+2      FILLER        F above 63 or not below K
+3      F1            f1 even or not below K
+4      F2            f2 odd or not below K
+5      ITER          max_iter zero
+6      CRC_SEL       crc_sel 3
+7      STOP          stop_mode 1 or 3 with crc_sel 0
+8      RESERVED      Reserved header bits not zero
+9      SHORT         ``tlast`` before the expected last beat
+10     LONG          No ``tlast`` on the expected last beat; the job is consumed
+                     through the next ``tlast``
+11     ABORTED       Cut short by a soft reset
+=====  ============  ============================================================
+
+A job with a header error (codes 1 to 8) is not checked for length.
+
+7. Ordering, concurrency and reset
+==================================
+
+7.1 Ordering
+------------
+
+Jobs leave in the order their headers were accepted, each with its own tag.
+Rejected and aborted jobs keep their place in that order.
+
+7.2 Concurrent requests
+-----------------------
+
+The following rules settle requests that meet on one resource.
+
+* A polynomial register write and a header acceptance in the same cycle: the
+  header takes the value before the write. A header takes the polynomial in
+  force in the cycle it is accepted, and keeps it for both its in-loop check
+  and its status verdict, whatever is written later.
+* An AXI4-Lite write and read in the same cycle: the write address and data
+  are taken first, and a read of the same register in that cycle returns the
+  value before the write.
+* Counter events and a clear_counters write in the same cycle: the clear
+  wins and the events of that cycle are not counted.
+* ERR_STATUS: a set and a write-one-to-clear of the same bit in the same cycle
+  leave the bit set.
+
+7.3 Reset
+---------
+
+While ``aresetn`` is low, and for two cycles after it rises, every port is in
+reset: ``s_axis_tready``, ``m_axis_tvalid``, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid``
+are low, and no transfer is accepted. Every register takes its reset value and
+every job in the block is lost.
+
+Writing 1 to CTRL.soft_reset holds the decoder in reset until 0 is written.
+The registers keep their contents and the register port works normally.
+During soft reset ``s_axis_tready`` is low. Jobs whose output has not started
+are dropped and counted in JOBS_ABORTED.
+
+A soft reset keeps both streams framed, because their neighbours are not
+reset with the block.
+
+* If the input was inside a job (after its header, before its ``tlast``), the
+  block discards the input beats after the soft reset ends through the next
+  ``tlast``. That job produces no output.
+* If the output was inside a job (a hard-bit beat sent, the status beat not),
+  a beat that is valid stays valid until it is accepted, and the packet is
+  then closed by a status beat with aborted = 1 and err = 11, with the tag of
+  the job and halves 0. That job counts in JOBS_ABORTED.
