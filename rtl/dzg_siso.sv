@@ -1,0 +1,432 @@
+// =============================================================================
+// dzg_siso.sv : SISO worker, one trellis step per cycle
+// =============================================================================
+
+module dzg_siso
+  import dzg_pkg::*;
+#(
+    parameter int WORKER = 0
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  iterctl_all_hi_pre,
+    input  hi_cfg_t               iterctl_all_hi_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  step_t                 sched_all_step,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ext_word_t             xbar_siso_rd_data,
+    input  logic      [LLR_W-1:0] llrbuf_siso_sys,
+    input  logic      [LLR_W-1:0] llrbuf_siso_par,
+    input  nii_vec_t              siso_prev_alpha,
+    output nii_vec_t              siso_next_alpha,
+    input  nii_vec_t              siso_next_beta,
+    output nii_vec_t              siso_prev_beta,
+    input  nii_vec_t  [      1:0] tail_siso_beta,
+    input  nii_vec_t              nii_siso_rd_data,
+    output nii_vec_t              siso_nii_wr_data,
+    output ext_word_t             siso_xbar_wr_data,
+    output logic                  siso_iterctl_hard_valid,
+    output logic                  siso_iterctl_hard,
+    output logic                  siso_iterctl_agree
+);
+
+  localparam int BM_W = 8;
+
+  typedef struct packed {
+    logic valid;
+    logic seg;
+    logic seg_first;
+    logic seg_last;
+    logic win_first;
+    logic win_last;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic [STATES-1:1][SM_W-1:0] alpha;
+    logic signed [BM_W-1:0]      bm_sys;
+    logic signed [BM_W-1:0]      bm_both;
+    logic signed [LLR_W-1:0]     par;
+    logic signed [LLR_W-1:0]     ls;
+    logic                        hard_prev;
+  } entry_t;
+
+  localparam int EntryW = $bits(entry_t);
+
+  localparam nii_vec_t KnownVec = {(STATES - 1) {NII_KNOWN}};
+
+  // ===========================================================================
+  // Vector helpers
+  // ===========================================================================
+
+  // normalize to state 0 and saturate to NII_W bits
+  function automatic nii_vec_t boundary_of(input sm_vec_t metric);
+    nii_vec_t               vec;
+    logic signed [SM_W-1:0] diff;
+    for (int s = 1; s < STATES; s++) begin
+      diff = $signed(metric[s] - metric[0]);
+      if (diff > SM_W'(NII_MAX)) vec[s] = NII_W'(NII_MAX);
+      else if (diff < SM_W'(NII_MIN)) vec[s] = NII_W'(NII_MIN);
+      else vec[s] = NII_W'(diff);
+    end
+    return vec;
+  endfunction
+
+  function automatic sm_vec_t metric_of(input nii_vec_t vec);
+    sm_vec_t metric;
+    metric[0] = '0;
+    for (int s = 1; s < STATES; s++) begin
+      metric[s] = SM_W'($signed(vec[s]));
+    end
+    return metric;
+  endfunction
+
+  // ===========================================================================
+  // Step control to the input cycle
+  // ===========================================================================
+
+  ctrl_t [IN_LAT:1] ctrl_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctrl_t            ctrl_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctrl_t            ctrl_b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_d  <= '0;
+      ctrl_b1 <= '0;
+    end else begin
+      ctrl_d[1] <= '{
+          valid: sched_all_step.valid,
+          seg: sched_all_step.seg,
+          seg_first: sched_all_step.seg_first,
+          seg_last: sched_all_step.seg_last,
+          win_first: sched_all_step.win_first,
+          win_last: sched_all_step.win_last
+      };
+      for (int stage = 2; stage <= IN_LAT; stage++) begin
+        ctrl_d[stage] <= ctrl_d[stage-1];
+      end
+      ctrl_b1 <= ctrl_d[IN_LAT];
+    end
+  end
+
+  assign ctrl_in = ctrl_d[IN_LAT];
+
+  // ===========================================================================
+  // Half-iteration configuration
+  // ===========================================================================
+
+  // The pipeline of a half-iteration runs past the next announcement, so the
+  // announced values take over only one cycle before the first step input.
+  hi_cfg_t cfg_next_q;
+  // the write side and LLR buffer fields are not used by the worker
+  /* verilator lint_off UNUSEDSIGNAL */
+  hi_cfg_t cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    worker_active_q;
+  logic    worker_last_q;
+  logic    cfg_take;
+  logic    worker_active;
+  logic    worker_last;
+
+  assign cfg_take = ctrl_d[IN_LAT-1].valid && ctrl_d[IN_LAT-1].seg_first && !ctrl_d[IN_LAT-1].seg;
+
+  always_comb begin
+    worker_active = (WORKER >> cfg_next_q.geom.n_log2) == 0;
+    worker_last   = (WORKER + 1) == (1 << cfg_next_q.geom.n_log2);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_next_q      <= '0;
+      cfg_q           <= '0;
+      worker_active_q <= 1'b0;
+      worker_last_q   <= 1'b0;
+    end else begin
+      if (iterctl_all_hi_pre) begin
+        cfg_next_q <= iterctl_all_hi_cfg;
+      end
+      if (cfg_take) begin
+        cfg_q           <= cfg_next_q;
+        worker_active_q <= worker_active;
+        worker_last_q   <= worker_last;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Segment boundary vectors
+  // ===========================================================================
+
+  // One copy per code and segment. Every read of the previous iteration's
+  // value (a segment start) comes before the write of the new one (a segment
+  // end) in the same half-iteration, so the copy is updated in place.
+  nii_vec_t [1:0][1:0] alpha_end_q;
+  nii_vec_t [1:0][1:0] beta_start_q;
+  nii_vec_t            fwd_init_q;
+  nii_vec_t [1:0]      seg_end_q;
+  nii_vec_t            nii_q;
+  logic                load_init;
+  logic                load_nii;
+
+  assign siso_next_alpha = alpha_end_q[1][cfg_q.code];
+  assign siso_prev_beta = beta_start_q[0][cfg_q.code];
+
+  assign load_init = ctrl_in.valid && ctrl_in.seg_first;
+  assign load_nii = ctrl_in.valid && ctrl_in.win_first && !ctrl_in.seg_first;
+
+  always_ff @(posedge clk) begin
+    if (load_init) begin
+      if (!ctrl_in.seg) begin
+        if (WORKER == 0) fwd_init_q <= KnownVec;
+        else fwd_init_q <= cfg_q.first_of_code ? '0 : siso_prev_alpha;
+        seg_end_q[0] <= cfg_q.first_of_code ? '0 : beta_start_q[1][cfg_q.code];
+      end else begin
+        fwd_init_q <= cfg_q.first_of_code ? '0 : alpha_end_q[0][cfg_q.code];
+        if (worker_last_q) seg_end_q[1] <= tail_siso_beta[cfg_q.code];
+        else seg_end_q[1] <= cfg_q.first_of_code ? '0 : siso_next_beta;
+      end
+    end
+    if (load_nii) begin
+      nii_q <= cfg_q.first_of_code ? '0 : nii_siso_rd_data;
+    end
+  end
+
+  // ===========================================================================
+  // Branch metrics (input cycle)
+  // ===========================================================================
+
+  logic signed [ BM_W-1:0] bm_sys_b1;
+  logic signed [ BM_W-1:0] bm_par_b1;
+  logic signed [ BM_W-1:0] bm_both_b1;
+  logic signed [LLR_W-1:0] ls_b1;
+  logic                    hard_prev_b1;
+
+  dzg_siso_bmu #(
+      .BM_W(BM_W)
+  ) u_bmu (
+      .clk              (clk),
+      .bmu_in_valid     (ctrl_in.valid),
+      .cfg_first_of_job (cfg_q.first_of_job),
+      .xbar_siso_rd_data(xbar_siso_rd_data),
+      .llrbuf_siso_sys  (llrbuf_siso_sys),
+      .llrbuf_siso_par  (llrbuf_siso_par),
+      .bmu_out_sys      (bm_sys_b1),
+      .bmu_out_par      (bm_par_b1),
+      .bmu_out_both     (bm_both_b1),
+      .bmu_out_ls       (ls_b1),
+      .bmu_out_hard_prev(hard_prev_b1)
+  );
+
+  // ===========================================================================
+  // Forward recursion and LIFO push
+  // ===========================================================================
+
+  sm_vec_t alpha_b1;
+  logic    fwd_valid_out;
+  sm_vec_t fwd_metric_out;
+  entry_t  push_entry_b1;
+
+  assign alpha_b1 = ctrl_b1.seg_first ? metric_of(fwd_init_q) : fwd_metric_out;
+
+  dzg_siso_acs #(
+      .BACKWARD(1'b0),
+      .BM_W    (BM_W)
+  ) u_fwd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_alg       (cfg_q.alg),
+      .acs_in_valid  (ctrl_b1.valid),
+      .acs_in_metric (alpha_b1),
+      .acs_in_bm_sys (bm_sys_b1),
+      .acs_in_bm_par (bm_par_b1),
+      .acs_in_bm_both(bm_both_b1),
+      .acs_out_valid (fwd_valid_out),
+      .acs_out_metric(fwd_metric_out)
+  );
+
+  always_comb begin
+    for (int s = 1; s < STATES; s++) begin
+      push_entry_b1.alpha[s] = alpha_b1[s] - alpha_b1[0];
+    end
+    push_entry_b1.bm_sys    = bm_sys_b1;
+    push_entry_b1.bm_both   = bm_both_b1;
+    push_entry_b1.par       = LLR_W'(bm_par_b1);
+    push_entry_b1.ls        = ls_b1;
+    push_entry_b1.hard_prev = hard_prev_b1;
+  end
+
+  // alpha at the end of a segment, two cycles after its last step
+  logic [2:1] fwd_end_d;
+  logic [2:1] fwd_end_seg_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_end_d     <= '0;
+      fwd_end_seg_d <= '0;
+    end else begin
+      fwd_end_d     <= {fwd_end_d[1], ctrl_b1.valid && ctrl_b1.seg_last && ctrl_b1.win_last};
+      fwd_end_seg_d <= {fwd_end_seg_d[1], ctrl_b1.seg};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_end_d[2] && fwd_valid_out) begin
+      alpha_end_q[fwd_end_seg_d[2]][cfg_q.code] <= boundary_of(fwd_metric_out);
+    end
+  end
+
+  // ===========================================================================
+  // Alpha LIFO
+  // ===========================================================================
+
+  logic                pop_valid_l1;
+  logic                pop_seg_l1;
+  logic                pop_first_l1;
+  logic                pop_last_l1;
+  logic                pop_second_l1;
+  logic                pop_first_win_l1;
+  logic                pop_last_win_l1;
+  logic   [EntryW-1:0] pop_data_l1;
+  entry_t              pop_entry_l1;
+
+  dzg_siso_lifo #(
+      .WIDTH(EntryW)
+  ) u_lifo (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lifo_push_valid    (ctrl_b1.valid),
+      .lifo_push_seg      (ctrl_b1.seg),
+      .lifo_push_seg_first(ctrl_b1.seg_first),
+      .lifo_push_seg_last (ctrl_b1.seg_last),
+      .lifo_push_win_first(ctrl_b1.win_first),
+      .lifo_push_win_last (ctrl_b1.win_last),
+      .lifo_push_data     (push_entry_b1),
+      .lifo_pop_valid     (pop_valid_l1),
+      .lifo_pop_seg       (pop_seg_l1),
+      .lifo_pop_first     (pop_first_l1),
+      .lifo_pop_last      (pop_last_l1),
+      .lifo_pop_second    (pop_second_l1),
+      .lifo_pop_first_win (pop_first_win_l1),
+      .lifo_pop_last_win  (pop_last_win_l1),
+      .lifo_pop_data      (pop_data_l1)
+  );
+
+  assign pop_entry_l1 = entry_t'(pop_data_l1);
+
+  // ===========================================================================
+  // Acquisition step
+  // ===========================================================================
+
+  // acq_valid_out marks the window start and is checked against the LIFO
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    acq_valid_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sm_vec_t acq_metric_out;
+
+  dzg_siso_acs #(
+      .BACKWARD(1'b1),
+      .BM_W    (BM_W)
+  ) u_acq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_alg       (cfg_q.alg),
+      .acs_in_valid  (ctrl_b1.valid && ctrl_b1.win_first && !ctrl_b1.seg_first),
+      .acs_in_metric (metric_of(nii_q)),
+      .acs_in_bm_sys (bm_sys_b1),
+      .acs_in_bm_par (bm_par_b1),
+      .acs_in_bm_both(bm_both_b1),
+      .acs_out_valid (acq_valid_out),
+      .acs_out_metric(acq_metric_out)
+  );
+
+  // ===========================================================================
+  // Backward recursion
+  // ===========================================================================
+
+  // A window starts from the segment-end vector when it is the segment's last
+  // and from the acquisition step otherwise
+  sm_vec_t beta_l1;
+  logic    bwd_valid_out;
+  sm_vec_t bwd_metric_out;
+
+  always_comb begin
+    if (!pop_first_l1) beta_l1 = bwd_metric_out;
+    else if (pop_last_win_l1) beta_l1 = metric_of(seg_end_q[pop_seg_l1]);
+    else beta_l1 = acq_metric_out;
+  end
+
+  dzg_siso_acs #(
+      .BACKWARD(1'b1),
+      .BM_W    (BM_W)
+  ) u_bwd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_alg       (cfg_q.alg),
+      .acs_in_valid  (pop_valid_l1),
+      .acs_in_metric (beta_l1),
+      .acs_in_bm_sys (pop_entry_l1.bm_sys),
+      .acs_in_bm_par (BM_W'(pop_entry_l1.par)),
+      .acs_in_bm_both(pop_entry_l1.bm_both),
+      .acs_out_valid (bwd_valid_out),
+      .acs_out_metric(bwd_metric_out)
+  );
+
+  // beta at a segment start and one step into an inner window
+  logic [2:1] bwd_start_d;
+  logic [2:1] bwd_nii_d;
+  logic [2:1] bwd_seg_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bwd_start_d <= '0;
+      bwd_nii_d   <= '0;
+      bwd_seg_d   <= '0;
+    end else begin
+      bwd_start_d <= {bwd_start_d[1], pop_valid_l1 && pop_last_l1 && pop_first_win_l1};
+      bwd_nii_d   <= {bwd_nii_d[1], pop_valid_l1 && pop_second_l1 && !pop_first_win_l1};
+      bwd_seg_d   <= {bwd_seg_d[1], pop_seg_l1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bwd_start_d[2] && bwd_valid_out) begin
+      beta_start_q[bwd_seg_d[2]][cfg_q.code] <= boundary_of(bwd_metric_out);
+    end
+    if (bwd_nii_d[2] && bwd_valid_out) begin
+      siso_nii_wr_data <= boundary_of(bwd_metric_out);
+    end
+  end
+
+  // ===========================================================================
+  // LLR and outputs
+  // ===========================================================================
+
+  logic      llr_valid;
+  ext_word_t llr_word;
+  logic      llr_agree;
+
+  dzg_siso_llr #(
+      .BM_W(BM_W)
+  ) u_llr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_alg         (cfg_q.alg),
+      .llr_in_valid    (pop_valid_l1),
+      .llr_in_alpha    (pop_entry_l1.alpha),
+      .llr_in_beta     (beta_l1),
+      .llr_in_bm_sys   (pop_entry_l1.bm_sys),
+      .llr_in_par      (pop_entry_l1.par),
+      .llr_in_sys      (pop_entry_l1.ls),
+      .llr_in_hard_prev(pop_entry_l1.hard_prev),
+      .llr_out_valid   (llr_valid),
+      .llr_out_word    (llr_word),
+      .llr_out_agree   (llr_agree)
+  );
+
+  assign siso_xbar_wr_data       = llr_word;
+  assign siso_iterctl_hard_valid = llr_valid && worker_active_q;
+  assign siso_iterctl_hard       = llr_word.hard;
+  assign siso_iterctl_agree      = llr_agree;
+
+endmodule
