@@ -1,0 +1,9 @@
+dv/tb/dzg_tb_pkg.sv
+dv/tb/dzg_axis_source.sv
+dv/tb/dzg_axis_sink.sv
+dv/tb/dzg_axil_master.sv
+dv/tb/dzg_tdec_scoreboard.sv
+dv/tb/dzg_axis_checker.sv
+dv/tb/dzg_axil_checker.sv
+dv/checkers/dzg_tdec_checker.sv
+dv/tb/tb_dzg_tdec.sv

@@ -1,0 +1,485 @@
+#!/usr/bin/env python3
+# =============================================================================
+# recipes.py : named job lists and register commands of the tests
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+MODEL = os.path.join(os.path.dirname(HERE), "model")
+sys.path.insert(0, MODEL)
+
+import dzg_model  # noqa: E402
+import lte  # noqa: E402
+
+# =============================================================================
+# Job helpers
+# =============================================================================
+
+LOG_MAP = 0
+MAX_LOG = 1
+
+CRC_NONE = 0
+CRC_A = 1
+CRC_B = 2
+
+STOP_OFF = 0
+STOP_CRC = 1
+STOP_AGREE = 2
+STOP_CRC_AGREE = 3
+
+# Eb/N0 in dB where a few iterations matter: the CRC passes after roughly
+# 5 to 13 half-iterations in the model.
+SNR_WORKING = (
+    (128, 2.5),
+    (512, 2.0),
+    (1536, 1.0),
+    (6144, 0.8),
+)
+
+
+def working_snr(k):
+    for limit, snr in SNR_WORKING:
+        if k <= limit:
+            return snr
+    return SNR_WORKING[-1][1]
+
+
+def poly_of(crc_sel, polys=(dzg_model.POLY_A, dzg_model.POLY_B)):
+    return {CRC_A: polys[0], CRC_B: polys[1]}.get(crc_sel)
+
+
+def make_job(rng, tag, k, snr=None, fill=0, max_iter=4, alg=LOG_MAP,
+             crc_sel=CRC_NONE, stop_mode=STOP_OFF, polys=(dzg_model.POLY_A, dzg_model.POLY_B)):
+    """A legal job: random message, CRC and fillers, encoded, over AWGN."""
+    if snr is None:
+        snr = working_snr(k)
+    f1, f2 = lte.qpp_coeffs(k)
+    crc_bits = 24 if crc_sel in (CRC_A, CRC_B) else 0
+    message = rng.integers(0, 2, k - fill - crc_bits).tolist()
+    if crc_bits:
+        message = lte.crc_attach(message, poly_of(crc_sel, polys))
+    block = [0] * fill + message
+    llrs = lte.channel_llrs(lte.code_bits(block, f1, f2), snr, k / (3 * k + 12), rng)
+    return dzg_model.Job(tag=tag & 0xFFFF, k=k, fill=fill, f1=f1, f2=f2,
+                         max_iter=max_iter, alg=alg, crc_sel=crc_sel,
+                         stop_mode=stop_mode, llrs=[int(v) for v in llrs],
+                         bits=block)
+
+
+def random_llrs(rng, count):
+    return [int(v) for v in rng.integers(-128, 128, count)]
+
+
+def raw_job(rng, tag, k, fill, f1, f2, max_iter=2, alg=LOG_MAP,
+            crc_sel=CRC_NONE, stop_mode=STOP_OFF, reserved=0, llr_count=None):
+    """A job with any header fields and random LLRs, for the error tests."""
+    if llr_count is None:
+        llr_count = 3 * k + 12
+    return dzg_model.Job(tag=tag & 0xFFFF, k=k, fill=fill, f1=f1, f2=f2,
+                         max_iter=max_iter, alg=alg, crc_sel=crc_sel,
+                         stop_mode=stop_mode, reserved=reserved,
+                         llrs=random_llrs(rng, llr_count))
+
+
+class Tags:
+    """Consecutive tags from a random start, so jobs are told apart."""
+
+    def __init__(self, rng):
+        self.value = int(rng.integers(0, 0x10000))
+
+    def __call__(self):
+        self.value = (self.value + 1) & 0xFFFF
+        return self.value
+
+
+# =============================================================================
+# Recipes
+# =============================================================================
+
+def k6144_it1(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 6144, max_iter=1, alg=LOG_MAP, crc_sel=CRC_A),
+            make_job(rng, tag(), 6144, max_iter=1, alg=MAX_LOG, crc_sel=CRC_B)]
+
+
+def k6144_it6(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 6144, max_iter=6, alg=LOG_MAP, crc_sel=CRC_B),
+            make_job(rng, tag(), 6144, max_iter=6, alg=MAX_LOG, crc_sel=CRC_A)]
+
+
+# one K for every worker count N = 1 to 32, with odd W and folds
+WORKER_LADDER = (
+    (40, 8),      # N = 1, fillers
+    (64, 0),      # N = 2
+    (136, 0),     # N = 4, W = 34
+    (256, 0),     # N = 8
+    (1024, 0),    # N = 32
+    (2048, 0),    # N = 32
+    (6128, 0),    # N = 16, W = 383
+    (6136, 0),    # N = 8, W = 767
+    (6144, 0),    # N = 32
+)
+
+
+def workers(rng):
+    tag = Tags(rng)
+    jobs = []
+    for index, (k, fill) in enumerate(WORKER_LADDER):
+        crc_sel = (CRC_NONE, CRC_A, CRC_B)[index % 3]
+        jobs.append(make_job(rng, tag(), k, fill=fill, max_iter=3, alg=index % 2,
+                             crc_sel=crc_sel))
+    return jobs
+
+
+def fillers(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 40, fill=15, max_iter=2, crc_sel=CRC_NONE),
+            make_job(rng, tag(), 40, fill=16, max_iter=2, alg=MAX_LOG, crc_sel=CRC_NONE),
+            make_job(rng, tag(), 1056, fill=63, max_iter=3, crc_sel=CRC_A),
+            make_job(rng, tag(), 6144, fill=1, max_iter=2, alg=MAX_LOG, crc_sel=CRC_B)]
+
+
+def k40_after_6144(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 6144, max_iter=2, crc_sel=CRC_A),
+            make_job(rng, tag(), 40, max_iter=3, alg=MAX_LOG),
+            make_job(rng, tag(), 6144, max_iter=1, alg=MAX_LOG),
+            make_job(rng, tag(), 40, fill=8, max_iter=1)]
+
+
+def k40_first(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 40, max_iter=3),
+            make_job(rng, tag(), 40, max_iter=2, alg=MAX_LOG, crc_sel=CRC_B),
+            make_job(rng, tag(), 48, max_iter=1)]
+
+
+def iterations(rng):
+    tag = Tags(rng)
+    plan = ((1024, 3), (1024, 8), (1024, 15), (2048, 2), (2048, 5), (6144, 4), (6144, 10))
+    return [make_job(rng, tag(), k, max_iter=max_iter, alg=index % 2,
+                     crc_sel=(CRC_A, CRC_B)[index % 2])
+            for index, (k, max_iter) in enumerate(plan)]
+
+
+def halfiter_sweep(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), k, max_iter=1, alg=index % 2)
+            for index, k in enumerate(lte.legal_k())]
+
+
+THROUGHPUT_JOBS = 8
+
+
+def throughput(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 6144, max_iter=6, alg=index % 2, crc_sel=CRC_A,
+                     stop_mode=STOP_OFF)
+            for index in range(THROUGHPUT_JOBS)]
+
+
+def bad_headers(rng):
+    tag = Tags(rng)
+    good = lambda k: make_job(rng, tag(), k, max_iter=2, alg=int(rng.integers(0, 2)),
+                              crc_sel=int(rng.integers(0, 3)))
+    f1, f2 = lte.qpp_coeffs(64)
+    g1, g2 = lte.qpp_coeffs(40)
+    bad = [
+        raw_job(rng, tag(), 44, 0, f1, f2),                       # K not a multiple of 8
+        raw_job(rng, tag(), 32, 0, 3, 2),                         # K below 40
+        raw_job(rng, tag(), 6152, 0, 263, 480, llr_count=64),     # K above 6144
+        raw_job(rng, tag(), 64, 64, f1, f2),                      # F above 63
+        raw_job(rng, tag(), 40, 40, g1, g2),                      # F not below K
+        raw_job(rng, tag(), 64, 0, f1 + 1, f2),                   # f1 even
+        raw_job(rng, tag(), 64, 0, 65, f2),                       # f1 not below K
+        raw_job(rng, tag(), 64, 0, f1, f2 + 1),                   # f2 odd
+        raw_job(rng, tag(), 64, 0, f1, 64),                       # f2 not below K
+        raw_job(rng, tag(), 64, 0, f1, f2, max_iter=0),           # no iteration
+        raw_job(rng, tag(), 64, 0, f1, f2, crc_sel=3),            # CRC select 3
+        raw_job(rng, tag(), 64, 0, f1, f2, stop_mode=STOP_CRC),   # CRC stop, no CRC
+        raw_job(rng, tag(), 64, 0, f1, f2, stop_mode=STOP_CRC_AGREE),
+        raw_job(rng, tag(), 64, 0, f1, f2, reserved=1),           # header bit 89
+        raw_job(rng, tag(), 64, 0, f1, f2, reserved=1 << 38),     # header bit 127
+        raw_job(rng, tag(), 44, 64, f1 + 1, f2 + 1, max_iter=0,   # several, K wins
+                crc_sel=3, reserved=5),
+        raw_job(rng, tag(), 64, 0, f1 + 1, f2, crc_sel=3),        # f1 before CRC select
+        raw_job(rng, tag(), 64, 0, f1, f2, max_iter=0,            # header error, short too
+                llr_count=5),
+    ]
+    lengths = []
+    for delta in (-1, -3, -20, 1, 4):
+        job = make_job(rng, tag(), 256, max_iter=2, crc_sel=CRC_A)
+        job.length_error = delta
+        lengths.append(job)
+    header_only = make_job(rng, tag(), 64, max_iter=1)
+    header_only.length_error = -1000
+    lengths.append(header_only)
+
+    errors = bad + lengths
+    order = rng.permutation(len(errors))
+    jobs = [good(int(rng.choice([40, 64, 256, 512])))]
+    for index in order:
+        jobs.append(errors[int(index)])
+        if rng.random() < 0.5:
+            jobs.append(good(int(rng.choice([40, 64, 136, 256, 1024]))))
+    jobs.append(good(1024))
+    return jobs
+
+
+def stop_crc(rng):
+    tag = Tags(rng)
+    jobs = []
+    for k, crc_sel in ((40, CRC_A), (1024, CRC_B), (6144, CRC_A), (2048, CRC_B)):
+        jobs.append(make_job(rng, tag(), k, snr=5.0, max_iter=8, alg=len(jobs) % 2,
+                             crc_sel=crc_sel, stop_mode=STOP_CRC))
+    jobs.append(make_job(rng, tag(), 1024, snr=5.0, max_iter=8, crc_sel=CRC_A,
+                         stop_mode=STOP_CRC_AGREE))
+    jobs.append(make_job(rng, tag(), 512, max_iter=8, crc_sel=CRC_B, stop_mode=STOP_CRC))
+    # short blocks at a high SNR pass after the first D1
+    for k in (40, 48, 64, 40):
+        jobs.append(make_job(rng, tag(), k, snr=8.0, max_iter=4, alg=len(jobs) % 2,
+                             crc_sel=(CRC_A, CRC_B)[len(jobs) % 2], stop_mode=STOP_CRC))
+    return jobs
+
+
+def stop_never(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 2048, snr=-1.0, max_iter=4, crc_sel=CRC_A, stop_mode=STOP_CRC),
+            make_job(rng, tag(), 1024, snr=-1.0, max_iter=3, alg=MAX_LOG, crc_sel=CRC_B,
+                     stop_mode=STOP_CRC),
+            make_job(rng, tag(), 1024, snr=5.0, max_iter=3, crc_sel=CRC_A, stop_mode=STOP_OFF),
+            make_job(rng, tag(), 256, snr=-2.0, max_iter=5, alg=MAX_LOG, crc_sel=CRC_A,
+                     stop_mode=STOP_CRC)]
+
+
+def stop_agree(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 1024, max_iter=8, stop_mode=STOP_AGREE),
+            make_job(rng, tag(), 2048, max_iter=8, alg=MAX_LOG, crc_sel=CRC_B,
+                     stop_mode=STOP_AGREE),
+            make_job(rng, tag(), 6144, max_iter=8, stop_mode=STOP_AGREE),
+            make_job(rng, tag(), 256, snr=5.0, max_iter=8, alg=MAX_LOG, stop_mode=STOP_AGREE),
+            make_job(rng, tag(), 2048, max_iter=8, crc_sel=CRC_A, stop_mode=STOP_CRC_AGREE),
+            make_job(rng, tag(), 40, max_iter=6, stop_mode=STOP_AGREE)]
+
+
+def mixed(rng):
+    """Random legal jobs, mostly short, with every option."""
+    tag = Tags(rng)
+    ks = lte.legal_k()
+    jobs = []
+    for _ in range(24):
+        if rng.random() < 0.7:
+            k = int(rng.choice([k for k in ks if k <= 1024]))
+        else:
+            k = int(rng.choice(ks))
+        crc_sel = int(rng.integers(0, 3))
+        fill_limit = min(63, k - 25) if crc_sel else 63
+        fill = int(rng.integers(0, fill_limit + 1)) if rng.random() < 0.3 else 0
+        if crc_sel:
+            stop_mode = int(rng.integers(0, 4))
+        else:
+            stop_mode = int(rng.choice([STOP_OFF, STOP_AGREE]))
+        max_iter = 15 if rng.random() < 0.1 else int(rng.integers(1, 7))
+        snr = working_snr(k) + float(rng.uniform(0.0, 2.0))
+        jobs.append(make_job(rng, tag(), k, snr=snr, fill=fill, max_iter=max_iter,
+                             alg=int(rng.integers(0, 2)), crc_sel=crc_sel, stop_mode=stop_mode))
+    return jobs
+
+
+# polynomials written before the traffic of recipe crc_poly
+CUSTOM_POLYS = (0x5D6DCB, 0x000007)
+
+
+def crc_poly(rng):
+    tag = Tags(rng)
+    jobs = []
+    for index, k in enumerate((40, 256, 1024, 6144, 512, 2048)):
+        jobs.append(make_job(rng, tag(), k, snr=working_snr(k) + 1.0, max_iter=4, alg=index % 2,
+                             crc_sel=(CRC_A, CRC_B)[index % 2], polys=CUSTOM_POLYS))
+    # a block with the reset polynomial must fail the custom one
+    jobs.append(make_job(rng, tag(), 1024, snr=3.0, max_iter=2, crc_sel=CRC_A))
+    return jobs
+
+
+def regs_reset(rng):
+    return []
+
+
+RECIPES = {
+    "k6144_it1": k6144_it1,
+    "k6144_it6": k6144_it6,
+    "workers": workers,
+    "fillers": fillers,
+    "k40_after_6144": k40_after_6144,
+    "k40_first": k40_first,
+    "iterations": iterations,
+    "halfiter_sweep": halfiter_sweep,
+    "throughput": throughput,
+    "bad_headers": bad_headers,
+    "stop_crc": stop_crc,
+    "stop_never": stop_never,
+    "stop_agree": stop_agree,
+    "mixed": mixed,
+    "crc_poly": crc_poly,
+    "regs_reset": regs_reset,
+}
+
+NAMES = list(RECIPES)
+
+# recipes left out of the CI set because of their run time
+LONG = {"halfiter_sweep"}
+
+# CRC polynomials (A, B) in force for a recipe, when not the reset values
+POLYS = {"crc_poly": CUSTOM_POLYS}
+
+
+def build(name, rng):
+    return RECIPES[name](rng)
+
+
+# =============================================================================
+# Register commands
+# =============================================================================
+
+REG = {
+    "ID": 0x000,
+    "VERSION": 0x004,
+    "CONFIG": 0x008,
+    "CTRL": 0x00C,
+    "STATUS": 0x010,
+    "CRC_POLY_A": 0x014,
+    "CRC_POLY_B": 0x018,
+    "ERR_STATUS": 0x01C,
+    "JOBS_IN": 0x020,
+    "JOBS_OUT": 0x024,
+    "JOBS_ERR": 0x028,
+    "JOBS_ABORTED": 0x02C,
+    "CRC_FAILS": 0x030,
+}
+
+RESET_VALUES = {
+    "ID": 0x445A4754,
+    "VERSION": 0x00010000,
+    "CONFIG": "@nw",
+    "CTRL": 0,
+    "STATUS": 0,
+    "CRC_POLY_A": 0x00864CFB,
+    "CRC_POLY_B": 0x00800063,
+    "ERR_STATUS": 0,
+    "JOBS_IN": 0,
+    "JOBS_OUT": 0,
+    "JOBS_ERR": 0,
+    "JOBS_ABORTED": 0,
+    "CRC_FAILS": 0,
+}
+
+OKAY = 0
+SLVERR = 2
+
+
+def read(trigger, name_or_addr, value, mask=0xFFFFFFFF, resp=OKAY, op="R"):
+    addr = REG.get(name_or_addr, name_or_addr)
+    data = value if isinstance(value, str) else "%08X" % value
+    return "%s %s %03X %s %08X %d" % (trigger, op, addr, data, mask, resp)
+
+
+def write(trigger, name_or_addr, value, strb=0xF, resp=OKAY):
+    addr = REG.get(name_or_addr, name_or_addr)
+    return "%s W %03X %08X %X %d" % (trigger, addr, value, strb, resp)
+
+
+def counter_checks():
+    """After the last status beat: idle, and counters equal the tallies."""
+    return [
+        read("post", "STATUS", 0, mask=0xF, op="P"),
+        read("post", "STATUS", 0, mask=0xF),
+        read("post", "JOBS_IN", "@jobs_in"),
+        read("post", "JOBS_OUT", "@jobs_out"),
+        read("post", "JOBS_ERR", "@jobs_err"),
+        read("post", "JOBS_ABORTED", "@jobs_aborted"),
+        read("post", "CRC_FAILS", "@crc_fails"),
+        read("post", "ERR_STATUS", "@err_status"),
+    ]
+
+
+def reset_value_checks():
+    lines = [read("pre", name, value) for name, value in RESET_VALUES.items()]
+    # unmapped offsets, low address bits ignored
+    lines += [read("pre", 0x034, 0, resp=SLVERR),
+              read("pre", 0x100, 0, resp=SLVERR),
+              read("pre", 0xFFC, 0, resp=SLVERR),
+              read("pre", 0x003, 0x445A4754),
+              read("pre", 0x016, 0x00864CFB)]
+    # read-only registers ignore writes, unmapped writes answer SLVERR
+    lines += [write("pre", "ID", 0xFFFFFFFF),
+              write("pre", "JOBS_IN", 0x12345678),
+              write("pre", 0x040, 0xFFFFFFFF, resp=SLVERR),
+              read("pre", "ID", 0x445A4754),
+              read("pre", "JOBS_IN", 0)]
+    # byte enables on a polynomial, then the reset value again
+    lines += [write("pre", "CRC_POLY_B", 0xFFA5C396, strb=0x2),
+              read("pre", "CRC_POLY_B", 0x0080C363),
+              write("pre", "CRC_POLY_B", 0xFFFFFFFF, strb=0xC),
+              read("pre", "CRC_POLY_B", 0x00FFC363),
+              write("pre", "CRC_POLY_B", 0x00800063),
+              read("pre", "CRC_POLY_B", 0x00800063)]
+    # clear_counters reads back as zero
+    lines += [write("pre", "CTRL", 0x2),
+              read("pre", "CTRL", 0),
+              read("pre", "JOBS_OUT", 0)]
+    return lines
+
+
+def regs(name):
+    """Register command lines for recipe name (regs.txt)."""
+    if name == "regs_reset":
+        return reset_value_checks()
+    lines = []
+    if name in POLYS:
+        poly_a, poly_b = POLYS[name]
+        lines += [write("pre", "CRC_POLY_A", poly_a),
+                  write("pre", "CRC_POLY_B", poly_b),
+                  read("pre", "CRC_POLY_A", poly_a),
+                  read("pre", "CRC_POLY_B", poly_b)]
+    return lines + counter_checks()
+
+
+REGS_HEADER = "# trigger op addr data mask resp"
+
+# =============================================================================
+# Command line
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the vectors and register commands of a recipe.")
+    parser.add_argument("--recipe", required=True, choices=NAMES)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--nw", type=int, default=dzg_model.NW_MAX)
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+
+    import numpy as np
+    import vectors
+
+    jobs = build(args.recipe, np.random.default_rng(args.seed))
+    poly_a, poly_b = POLYS.get(args.recipe, (dzg_model.POLY_A, dzg_model.POLY_B))
+    results = vectors.write_vectors(jobs, args.out, poly_a, poly_b, nw=args.nw)
+    with open(os.path.join(args.out, "regs.txt"), "w") as f:
+        f.write(REGS_HEADER + "\n")
+        for line in regs(args.recipe):
+            f.write(line + "\n")
+    halves = [r.halves for r in results]
+    print("%s: %d jobs, %d rejected, halves %s, written to %s"
+          % (args.recipe, len(jobs), sum(r.err != 0 for r in results),
+             halves if len(halves) <= 40 else "%d..%d" % (min(halves), max(halves)),
+             args.out))
+
+
+if __name__ == "__main__":
+    main()
