@@ -1,0 +1,126 @@
+// =============================================================================
+// dzg_regs_checker.sv : AXI4-Lite slave and counter assertions
+// =============================================================================
+
+module dzg_regs_checker (
+    input logic        clk,
+    input logic        hard_rst_n,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic        s_axil_wready,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        aw_full_q,
+    input logic        w_full_q,
+    input logic        clear_counters,
+    input logic [31:0] jobs_in_q,
+    input logic [31:0] jobs_out_q
+);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!hard_rst_n) begin
+      a_no_ready_in_reset :
+      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+              !s_axil_rvalid)
+      else $error("AXI4-Lite ready or valid high during reset");
+    end
+  end
+
+  // ===========================================================================
+  // Responses held until accepted
+  // ===========================================================================
+
+  a_bvalid_held :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("write response dropped or changed before acceptance");
+
+  a_rvalid_held :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("read response dropped or changed before acceptance");
+
+  // ===========================================================================
+  // One outstanding transfer each way
+  // ===========================================================================
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    s_axil_bvalid |-> !s_axil_awready && !s_axil_wready)
+  else $error("write accepted while a response is pending");
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) s_axil_rvalid |-> !s_axil_arready)
+  else $error("read accepted while a response is pending");
+
+  a_response_after_write :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    aw_full_q && w_full_q |=> s_axil_bvalid && !aw_full_q && !w_full_q)
+  else $error("write with address and data did not produce a response");
+
+  a_bresp_legal :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    s_axil_bvalid |-> (s_axil_bresp[0] == 1'b0))
+  else $error("write response other than OKAY or SLVERR");
+
+  a_rresp_legal :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    s_axil_rvalid |-> (s_axil_rresp[0] == 1'b0))
+  else $error("read response other than OKAY or SLVERR");
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  a_clear_wins :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    clear_counters |=> (jobs_in_q == '0) && (jobs_out_q == '0))
+  else $error("counters not cleared in the cycle after clear_counters");
+
+  c_write_read_same_cycle :
+  cover property (@(posedge clk) disable iff (!hard_rst_n)
+    s_axil_awvalid && s_axil_awready && s_axil_arvalid && s_axil_arready);
+
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!hard_rst_n) w_full_q && !aw_full_q);
+
+endmodule
+
+bind dzg_regs dzg_regs_checker u_regs_checker (
+    .clk           (clk),
+    .hard_rst_n    (hard_rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .aw_full_q     (aw_full_q),
+    .w_full_q      (w_full_q),
+    .clear_counters(clear_counters),
+    .jobs_in_q     (jobs_in_q),
+    .jobs_out_q    (jobs_out_q)
+);

@@ -1,0 +1,142 @@
+// =============================================================================
+// dzg_egress_crc.sv : output-bit CRC remainder, 64 bits per block
+// =============================================================================
+
+module dzg_egress_crc
+  import dzg_pkg::*;
+(
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             pack_crc_start,
+    input  logic [CRC_W-1:0] pack_crc_poly,
+    input  logic             pack_crc_block_valid,
+    input  logic [     63:0] pack_crc_block,
+    output logic             crc_pack_busy,
+    output logic [CRC_W-1:0] crc_pack_remainder
+);
+
+  // ===========================================================================
+  // Residue table
+  // ===========================================================================
+
+  // Columns x^j mod G for j = 24 to 87. Below 24 the residue is x^j itself.
+  // The table is built in four cycles from the job start, and the walk starts
+  // in the same cycle. The first block reaches the block term four cycles
+  // after the start, when columns up to x^71 exist, and the remainder step one
+  // cycle later, when all exist. Any change to either pipeline must keep this.
+  localparam int BLOCK_W = 64;
+  localparam int TABLE_COLS = BLOCK_W;
+  localparam int BUILD_COLS = 16;
+  localparam int BUILD_STEPS = TABLE_COLS / BUILD_COLS;
+  localparam int STEP_W = $clog2(BUILD_STEPS + 1);
+
+  logic [ CRC_W-1:0] poly_q;
+  logic [ CRC_W-1:0] seed_q;
+  logic [STEP_W-1:0] build_step_q;
+  logic [ CRC_W-1:0] table_q      [TABLE_COLS];
+  logic [ CRC_W-1:0] build_col    [BUILD_COLS];
+  logic              build_active;
+
+  assign build_active = (build_step_q != STEP_W'(BUILD_STEPS));
+
+  always_comb begin
+    logic [CRC_W-1:0] col;
+    col = seed_q;
+    for (int i = 0; i < BUILD_COLS; i++) begin
+      col          = {col[CRC_W-2:0], 1'b0} ^ (col[CRC_W-1] ? poly_q : '0);
+      build_col[i] = col;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poly_q       <= '0;
+      seed_q       <= '0;
+      build_step_q <= STEP_W'(BUILD_STEPS);
+    end else if (pack_crc_start) begin
+      poly_q       <= pack_crc_poly;
+      seed_q       <= CRC_W'(1) << (CRC_W - 1);
+      build_step_q <= '0;
+    end else if (build_active) begin
+      seed_q       <= build_col[BUILD_COLS-1];
+      build_step_q <= build_step_q + 1'b1;
+    end
+  end
+
+  // Datapath table, written in batches by step number
+  always_ff @(posedge clk) begin
+    if (build_active) begin
+      for (int s = 0; s < BUILD_STEPS; s++) begin
+        if (build_step_q == STEP_W'(s)) begin
+          for (int i = 0; i < BUILD_COLS; i++) table_q[s*BUILD_COLS+i] <= build_col[i];
+        end
+      end
+    end
+  end
+
+  function automatic logic [CRC_W-1:0] residue(input int power);
+    if (power < CRC_W) return CRC_W'(1) << power;
+    return table_q[power-CRC_W];
+  endfunction
+
+  // ===========================================================================
+  // Block term
+  // ===========================================================================
+
+  // Bit i of a block is sent i-th, so it carries x^(63 - i)
+  logic               block_valid_x1_q;
+  logic [BLOCK_W-1:0] block_x1_q;
+  logic               term_valid_x2_q;
+  logic [  CRC_W-1:0] term_x2_q;
+  logic [  CRC_W-1:0] block_term_x1;
+
+  always_comb begin
+    block_term_x1 = '0;
+    for (int i = 0; i < BLOCK_W; i++) begin
+      if (block_x1_q[i]) block_term_x1 ^= residue(BLOCK_W - 1 - i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_valid_x1_q <= 1'b0;
+      term_valid_x2_q  <= 1'b0;
+    end else begin
+      block_valid_x1_q <= pack_crc_block_valid;
+      term_valid_x2_q  <= block_valid_x1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pack_crc_block_valid) block_x1_q <= pack_crc_block;
+    if (block_valid_x1_q) term_x2_q <= block_term_x1;
+  end
+
+  // ===========================================================================
+  // Remainder
+  // ===========================================================================
+
+  logic [CRC_W-1:0] remainder_q;
+  logic [CRC_W-1:0] remainder_shifted;
+
+  always_comb begin
+    remainder_shifted = '0;
+    for (int t = 0; t < CRC_W; t++) begin
+      if (remainder_q[t]) remainder_shifted ^= residue(BLOCK_W + t);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remainder_q <= '0;
+    end else if (pack_crc_start) begin
+      remainder_q <= '0;
+    end else if (term_valid_x2_q) begin
+      remainder_q <= remainder_shifted ^ term_x2_q;
+    end
+  end
+
+  assign crc_pack_busy      = build_active | block_valid_x1_q | term_valid_x2_q;
+  assign crc_pack_remainder = remainder_q;
+
+endmodule
