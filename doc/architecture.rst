@@ -150,9 +150,13 @@ offset holds for the last window of a segment, which has no acquisition step.
 3.4 NII
 -------
 
-Segment-boundary values are kept per decoder in a previous and a current
-copy inside each worker, and the copies swap at the end of that decoder's
-half-iteration. Neighbours exchange them on dedicated ports. Inner-window
+Segment-boundary values are kept per decoder and segment in one copy inside
+each worker, and neighbours read them on dedicated ports. All four start
+values of a segment are loaded into the recursion start registers on the
+segment's first step, before any boundary value of the half-iteration is
+rewritten, so the registers hold the previous iteration's values without a
+second copy. The earliest rewrite is the beta at the start of a segment whose
+first window has one step, a few cycles after the last load. Inner-window
 values sit in the NII store, one entry per inner window and decoder, folded
 across the lanes of the worker like the other memories, and one copy is
 enough because each entry is read by the acquisition step one window before

@@ -177,7 +177,8 @@ Bits        Field          Description
 ==========  =============  ====================================================
 15:0        tag            Tag of the header
 20:16       halves         Half-iterations run, 1 to 30; 0 for a rejected job
-21          crc_checked    1 when the header selected a CRC polynomial
+21          crc_checked    1 when the header selected a CRC polynomial and
+                           the job was decoded
 22          crc_pass       1 when crc_checked and the output bits pass the CRC
 23          aborted        1 when the job was cut short by a soft reset
 27:24       err            Error code (section 6)
@@ -215,7 +216,8 @@ range -31 to +31.
 ------------
 
 The number of workers N is the largest power of two, at most 32, that divides
-K and gives K / N >= 32. The sub-block length is W = K / N. Worker i
+K and gives K / N >= 32. A reduced build with NW workers (section 5, CONFIG)
+takes N at most NW instead of 32. The sub-block length is W = K / N. Worker i
 (i = 0 to N - 1) owns trellis steps iW to iW + W - 1 of the code it decodes.
 
 Each sub-block is split into two segments: segment 0 has steps 0 to S0 - 1 and
