@@ -1,0 +1,207 @@
+// =============================================================================
+// dzg_iterctl_checker.sv : step stream and sequencing handshakes
+// =============================================================================
+
+module dzg_iterctl_checker
+  import dzg_pkg::*;
+(
+    input logic    clk,
+    input logic    rst_n,
+    input logic    ingress_iterctl_desc_valid,
+    input logic    iterctl_ingress_desc_ready,
+    input desc_t   ingress_iterctl_desc,
+    input logic    iterctl_llrbuf_release,
+    input logic    iterctl_qpp_setup,
+    input logic    qpp_iterctl_ready,
+    input logic    iterctl_tail_start,
+    input logic    iterctl_all_hi_pre,
+    input hi_cfg_t iterctl_all_hi_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input step_t   sched_all_step,
+    input wstep_t  sched_qpp_wstep,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    egress_iterctl_hb_free,
+    input logic    iterctl_egress_hb_claim,
+    input logic    iterctl_egress_done,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input done_t   iterctl_egress_job
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Assertions start one cycle after reset release so that they never sample
+  // the asynchronous reset edge.
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on <= 1'b0;
+    else checks_on <= 1'b1;
+  end
+
+  // ===========================================================================
+  // History
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  step_t                step;
+  step_t                step_q1;
+  step_t                step_q2;
+  wstep_t               wstep;
+  wstep_t               wstep_q1;
+  wstep_t               wstep_q2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [PRE_LEAD:1] pre_q;
+  hi_cfg_t              cfg_q;
+  desc_t                desc_q;
+  logic                 desc_stall_q;
+  logic                 hb_free_q;
+  logic                 qpp_ready_q;
+
+  assign step  = sched_all_step;
+  assign wstep = sched_qpp_wstep;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q1      <= '0;
+      step_q2      <= '0;
+      wstep_q1     <= '0;
+      wstep_q2     <= '0;
+      pre_q        <= '0;
+      cfg_q        <= '0;
+      desc_q       <= '0;
+      desc_stall_q <= 1'b0;
+      hb_free_q    <= 1'b0;
+      qpp_ready_q  <= 1'b0;
+    end else begin
+      step_q1      <= step;
+      step_q2      <= step_q1;
+      wstep_q1     <= wstep;
+      wstep_q2     <= wstep_q1;
+      pre_q        <= {pre_q[PRE_LEAD-1:1], iterctl_all_hi_pre};
+      cfg_q        <= iterctl_all_hi_cfg;
+      desc_q       <= ingress_iterctl_desc;
+      desc_stall_q <= ingress_iterctl_desc_valid && !iterctl_ingress_desc_ready;
+      hb_free_q    <= egress_iterctl_hb_free;
+      qpp_ready_q  <= qpp_iterctl_ready;
+    end
+  end
+
+  // ===========================================================================
+  // Step control slots
+  // ===========================================================================
+
+  a_seg1_after_seg0 :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(step.valid && step.seg) || (step_q1.valid && !step_q1.seg));
+
+  a_seg_next_step :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(step_q2.valid && !step_q2.seg_last)
+    || (step.valid && (step.seg == step_q2.seg) && (step.step == step_q2.step + 1'b1)));
+
+  a_segs_end_together :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(step_q1.valid && !step_q1.seg && step_q1.seg_last) || (step.valid && step.seg && step.seg_last));
+
+  a_window_follows :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(step_q2.valid && step_q2.win_last && !step_q2.seg_last) || step.win_first);
+
+  a_window_inside :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(step_q2.valid && !step_q2.win_last) || !step.win_first);
+
+  a_seg_first_window :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(step.valid && step.seg_first) || (step.win_first && !step.nii_valid));
+
+  a_nii_inner_window :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(step.valid && step.win_first && !step.seg_first) || step.nii_valid);
+
+  a_nii_only_first :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(step.valid && step.nii_valid) || step.win_first);
+
+  a_first_step_lead :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(step.valid && step.seg_first && !step.seg) || pre_q[PRE_LEAD]);
+
+  // ===========================================================================
+  // Write-step order: descending inside a window, one segment every other cycle
+  // ===========================================================================
+
+  a_wstep_descends :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(wstep.valid && !wstep.win_first)
+    || (wstep_q2.valid && (wstep_q2.seg == wstep.seg) && (wstep.step == wstep_q2.step - 1'b1)));
+
+  a_wstep_alternates :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(wstep.valid && wstep_q1.valid) || (wstep.seg != wstep_q1.seg));
+
+  // ===========================================================================
+  // Announcements
+  // ===========================================================================
+
+  a_pre_pulse :
+  assert property (@(posedge clk) disable iff (!checks_on) !(iterctl_all_hi_pre && pre_q[1]));
+
+  a_cfg_holds :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    iterctl_all_hi_pre || (iterctl_all_hi_cfg == cfg_q));
+
+  a_d2_after_setup :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(iterctl_all_hi_pre && iterctl_all_hi_cfg.code) || qpp_ready_q);
+
+  a_code_order :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(iterctl_all_hi_pre && iterctl_all_hi_cfg.first_of_job)
+    || (!iterctl_all_hi_cfg.code && iterctl_all_hi_cfg.first_of_code));
+
+  // a write step lands at the memory LAND_LAT cycles later
+  localparam int LAND_LAT = QPP_WR_LAT + XBAR_WR_LAT;
+  int since_wstep;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_wstep <= LAND_LAT + 1;
+    else if (wstep.valid) since_wstep <= 0;
+    else if (since_wstep <= LAND_LAT) since_wstep <= since_wstep + 1;
+  end
+
+  a_job_after_landing :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(iterctl_all_hi_pre && iterctl_all_hi_cfg.first_of_job) || (since_wstep >= LAND_LAT));
+
+  a_done_after_landing :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(iterctl_egress_done && (iterctl_egress_job.err == ERR_NONE)) || (since_wstep >= LAND_LAT));
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  a_desc_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !desc_stall_q || (ingress_iterctl_desc_valid && (ingress_iterctl_desc == desc_q)));
+
+  a_release_with_done :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    iterctl_llrbuf_release == iterctl_egress_done);
+
+  a_claim_when_free :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !iterctl_egress_hb_claim || (egress_iterctl_hb_free && hb_free_q));
+
+  a_job_start_pulses :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    (iterctl_egress_hb_claim == iterctl_qpp_setup) && (iterctl_qpp_setup == iterctl_tail_start));
+
+  a_done_halves :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !iterctl_egress_done
+    || ((iterctl_egress_job.err == ERR_NONE) == (iterctl_egress_job.halves != '0)));
+
+endmodule
+
+bind dzg_iterctl dzg_iterctl_checker u_iterctl_checker (.*);

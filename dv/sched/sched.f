@@ -1,0 +1,3 @@
+../../rtl/dzg_pkg.sv
+../../rtl/dzg_sched.sv
+tb_sched.sv
