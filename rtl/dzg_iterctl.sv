@@ -122,7 +122,9 @@ module dzg_iterctl
 
   always_comb begin
     next_ok    = (state == JOB_IDLE) && next_geom_valid;
-    error_done = next_ok && (next_desc.err != ERR_NONE);
+    // a rejected job also holds a hard-bit half until its status beat leaves,
+    // which keeps it behind the job ahead of it in egress
+    error_done = next_ok && (next_desc.err != ERR_NONE) && egress_iterctl_hb_free;
     job_start  = next_ok && (next_desc.err == ERR_NONE) && egress_iterctl_hb_free;
     next_take  = error_done || job_start;
     job_done   = (state == JOB_FINISH) && sched_landed;
@@ -295,7 +297,7 @@ module dzg_iterctl
       iterctl_qpp_setup       <= 1'b0;
       iterctl_tail_start      <= 1'b0;
     end else begin
-      iterctl_egress_hb_claim <= job_start;
+      iterctl_egress_hb_claim <= job_start || error_done;
       iterctl_qpp_setup       <= job_start;
       iterctl_tail_start      <= job_start;
     end
@@ -328,7 +330,7 @@ module dzg_iterctl
         iterctl_egress_job.crc_sel  <= next_desc.crc_sel;
         iterctl_egress_job.crc_poly <= next_desc.crc_poly;
         iterctl_egress_job.err      <= next_desc.err;
-        iterctl_egress_job.hb_half  <= 1'b0;
+        iterctl_egress_job.hb_half  <= egress_iterctl_hb_half;
         iterctl_llrbuf_release_half <= next_desc.llr_half;
       end else if (job_done) begin
         iterctl_egress_job.tag      <= job_desc.tag;

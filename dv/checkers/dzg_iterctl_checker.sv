@@ -195,7 +195,10 @@ module dzg_iterctl_checker
 
   a_job_start_pulses :
   assert property (@(posedge clk) disable iff (!checks_on)
-    (iterctl_egress_hb_claim == iterctl_qpp_setup) && (iterctl_qpp_setup == iterctl_tail_start));
+    (iterctl_qpp_setup == iterctl_tail_start)
+    && (!iterctl_qpp_setup || iterctl_egress_hb_claim)
+    && (!iterctl_egress_hb_claim || iterctl_qpp_setup
+        || (iterctl_egress_done && (iterctl_egress_job.err != ERR_NONE))));
 
   a_done_halves :
   assert property (@(posedge clk) disable iff (!checks_on)
