@@ -100,6 +100,13 @@ The configuration of a half-iteration (``hi_cfg_t``) is announced by a pulse
 PRE_LEAD cycles before c0 and holds until the next announcement. A unit whose
 pipeline runs past the next announcement keeps its own copy.
 
+The agreement verdict of a half-iteration is known only in the last cycle
+before c0', after the next half-iteration has been announced. When the job
+stops there, the announced half-iteration is withdrawn: no step control
+follows its announcement, and the next announcement starts a new job. Every
+unit must therefore accept an announcement without steps. A new job's first
+announcement never comes before the previous job's last write has landed.
+
 3.2 Timing contract
 -------------------
 

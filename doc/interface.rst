@@ -459,7 +459,10 @@ Code   Name          Cause
 11     ABORTED       Cut short by a soft reset
 =====  ============  ============================================================
 
-A job with a header error (codes 1 to 8) is not checked for length.
+Every check uses the whole header field, so K = 8,232 (0x2028) is rejected
+with code 1 although its low 13 bits read 40. A job with a header error
+(codes 1 to 8) is not checked for length. The status beat of a rejected job
+carries the 16-bit K field of its header.
 
 7. Ordering, concurrency and reset
 ==================================
