@@ -15,7 +15,7 @@ TB_F         := dv/tb/tb.f
 
 include tools/tools.mk
 
-.PHONY: ci lint test test-model test-units test-top sweep elab accuracy clean
+.PHONY: ci lint test test-model test-units test-top sweep elab accuracy mutants clean
 
 ci: lint test elab
 
@@ -57,6 +57,16 @@ sweep:
 	$(PYTHON) dv/run_tests.py --list dv/tests/tests.txt --build $(BUILD)/top \
 	  --top tb --files $(SIM_TOP_FILES) --only halfiter_sweep \
 	  --jobs 1 --timeout 7200 --sim '$(SIM_TEMPLATE)'
+
+# =============================================================================
+# Mutants
+# =============================================================================
+
+MUTANT_ARGS ?=
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_TEMPLATE)' --top-files $(SIM_TOP_FILES) \
+	  --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_ARGS)
 
 # =============================================================================
 # Elaboration
