@@ -18,8 +18,8 @@ module dzg_qpp
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                iterctl_all_hi_pre,
     input  hi_cfg_t             iterctl_all_hi_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  step_t               sched_all_step,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wstep_t              sched_qpp_wstep,
     output lanes_t              qpp_all_rd,
     output lanes_t              qpp_xbar_wr
