@@ -11,6 +11,7 @@ module dzg_axis_sink (
 
   int unsigned ready_percent = 100;
   int unsigned received;
+  bit          hold          = 1'b0;
 
   always @(posedge aclk or negedge aresetn) begin
     if (!aresetn) begin
@@ -18,7 +19,7 @@ module dzg_axis_sink (
       received      <= 0;
     end else begin
       if (s_axis_tvalid && s_axis_tready) received <= received + 1;
-      s_axis_tready <= ($urandom_range(99) < ready_percent);
+      s_axis_tready <= !hold && ($urandom_range(99) < ready_percent);
     end
   end
 

@@ -233,9 +233,12 @@ module tb;
   int unsigned interval_max    = 0;
   int unsigned interval_warmup = 2;
   int unsigned interval_nw     = 32;
+  int          rate_job        = -1;
+  int unsigned rate_min        = 990;
 
   int unsigned register_checks = 0;
   int unsigned input_jobs      = 0;
+  int unsigned packet_beats[$];
   bit          test_over       = 1'b0;
   longint      cycle;
 
@@ -252,6 +255,8 @@ module tb;
     void'($value$plusargs("INTERVAL_MAX=%d", interval_max));
     void'($value$plusargs("INTERVAL_WARMUP=%d", interval_warmup));
     void'($value$plusargs("INTERVAL_NW=%d", interval_nw));
+    void'($value$plusargs("RATE_JOB=%d", rate_job));
+    void'($value$plusargs("RATE_MIN=%d", rate_min));
     regs_required = $test$plusargs("REGS");
     if (gap_percent > 99) gap_percent = 99;
     if (ready_percent < 1) ready_percent = 1;
@@ -297,6 +302,8 @@ module tb;
     logic         last;
     logic [127:0] data;
     int           count;
+    int           packet_length;
+    packet_length = 0;
     fd = $fopen(path, "r");
     if (fd == 0) return {"cannot open ", path};
     count = 0;
@@ -308,7 +315,13 @@ module tb;
       end
       u_source.push(last, data);
       count++;
-      if (last) input_jobs++;
+      if (last) begin
+        input_jobs++;
+        packet_beats.push_back(packet_length + 1);
+        packet_length = 0;
+      end else begin
+        packet_length++;
+      end
     end
     $fclose(fd);
     $display("TB %0d input beats from %s", count, path);
@@ -335,7 +348,7 @@ module tb;
       count++;
     end
     $fclose(fd);
-    $display("TB %0d expected output beats (%0d jobs) from %s", count, u_scoreboard.status_beats, path);
+    $display("TB %0d expected output beats (%0d jobs) from %s", count, u_scoreboard.job_count, path);
     return "";
   endfunction
 
@@ -343,10 +356,12 @@ module tb;
   // Register commands
   // ===========================================================================
 
-  // One command a line: trigger (pre, post or sN after N status beats), op
-  // (W write, R read, P poll until equal, D idle cycles), address, data,
-  // mask (wstrb for W) and response. Read data may be @name for a value the
-  // testbench tallies itself.
+  // One command a line: trigger (pre, post, sN after N status beats, or hN,
+  // iN, oN, cN counted from the previous command), op (W write, R read, P
+  // poll until equal, D idle cycles, H hard reset, S soft reset, B output
+  // stall, E input packet limit), address, data, mask (wstrb for W, phases
+  // for H and S) and response. Read data may be @name for a value the
+  // testbench tallies itself. The full format is kept with the recipes.
   typedef struct {
     string       trigger;
     string       op;
@@ -391,6 +406,15 @@ module tb;
     return "";
   endfunction
 
+  // ERR_STATUS bit 11 is left out while jobs were dropped but no aborted
+  // status beat was sent, since a drop has no error code of its own.
+  function automatic logic [31:0] tallied_mask(input string name);
+    if ((name == "@err_status") && (u_scoreboard.dropped_jobs != 0) && (u_scoreboard.aborted_beats == 0)) begin
+      return ~(32'd1 << ERR_ABORTED);
+    end
+    return '1;
+  endfunction
+
   function automatic logic [31:0] tallied_value(input string name, output bit known);
     known = 1'b1;
     case (name)
@@ -412,11 +436,14 @@ module tb;
     logic [31:0] value;
     logic [31:0] rdata;
     logic [1:0]  resp;
+    logic [31:0] mask;
     bit          known;
     string       where;
     where = $sformatf("regs.txt line %0d", command.line);
+    mask  = command.mask;
     if (command.data.len() > 0 && command.data[0] == "@") begin
       value = tallied_value(command.data, known);
+      mask &= tallied_mask(command.data);
       if (!known) dzg_tb_pkg::report_error({where, ": unknown value ", command.data});
     end else begin
       void'($sscanf(command.data, "%h", value));
@@ -436,19 +463,26 @@ module tb;
         forever begin
           u_axil.read(command.addr, rdata, resp);
           polls++;
-          if ((command.op == "R") || (((rdata ^ value) & command.mask) == '0) || (polls >= 10000)) break;
+          if ((command.op == "R") || (((rdata ^ value) & mask) == '0) || (polls >= 10000)) break;
         end
         register_checks++;
         if (resp !== command.resp) begin
           dzg_tb_pkg::report_error($sformatf("%s: read %03h answered %0d, expected %0d", where, command.addr,
                                              resp, command.resp));
         end
-        if (((rdata ^ value) & command.mask) != '0) begin
+        if (((rdata ^ value) & mask) != '0) begin
           dzg_tb_pkg::report_error($sformatf("%s: read %03h gave %08h, expected %08h under mask %08h", where,
-                                             command.addr, rdata, value, command.mask));
+                                             command.addr, rdata, value, mask));
         end
       end
       "D": u_axil.idle_cycles(int'(command.addr));
+      "H": hard_reset(int'(command.addr), value, command.mask, where);
+      "S": begin
+        if (value[0]) soft_reset_begin(command.mask, where);
+        else soft_reset_end(where);
+      end
+      "B": output_stall_until_backpressure(int'(command.addr), where);
+      "E": u_source.packet_budget = int'(value);
       default: dzg_tb_pkg::report_error({where, ": unknown operation ", command.op});
     endcase
   endtask
@@ -459,19 +493,235 @@ module tb;
     end
   endtask
 
+  // Event counts for the triggers: s counts status beats from the start, the
+  // others count from the end of the previous command. After its count, an i
+  // trigger also waits for an input packet with four beats or more to go,
+  // and an o trigger for an output packet with a hard-bit beat sent and three
+  // or more to go.
+  function automatic longint event_count(input byte kind);
+    case (kind)
+      "s":     return longint'(u_scoreboard.job_index);
+      "h":     return longint'(u_dut.u_tdec_checker.pulses);
+      "i":     return longint'(u_source.beats_accepted);
+      "o":     return longint'(u_scoreboard.received);
+      "c":     return cycle;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic bit trigger_ready(input byte kind, input longint base, input int unsigned amount);
+    if (event_count(kind) - base < longint'(amount)) return 1'b0;
+    if (kind == "i") return u_source.in_packet && (u_source.beats_to_last() >= 4);
+    if (kind == "o") return (u_scoreboard.beat_in_job != 0) && (u_scoreboard.beats_left() >= 3);
+    return 1'b1;
+  endfunction
+
   task automatic run_status_commands();
     foreach (commands[i]) begin
-      int unsigned status_count;
-      if ((commands[i].trigger.len() > 1) && (commands[i].trigger[0] == "s") &&
-          ($sscanf(commands[i].trigger.substr(1, commands[i].trigger.len() - 1), "%d", status_count) == 1)) begin
-        while (u_scoreboard.job_index < status_count) @(posedge aclk);
-        run_command(commands[i]);
-      end else if ((commands[i].trigger != "pre") && (commands[i].trigger != "post")) begin
+      int unsigned amount;
+      byte         kind;
+      longint      base;
+      if ((commands[i].trigger == "pre") || (commands[i].trigger == "post")) continue;
+      kind = commands[i].trigger[0];
+      if ((commands[i].trigger.len() < 2) || (event_count(kind) < 0) ||
+          ($sscanf(commands[i].trigger.substr(1, commands[i].trigger.len() - 1), "%d", amount) != 1)) begin
         dzg_tb_pkg::report_error($sformatf("regs.txt line %0d: unknown trigger %s", commands[i].line,
                                            commands[i].trigger));
+        continue;
       end
+      base = (kind == "s") ? 0 : event_count(kind);
+      while (!test_over && !trigger_ready(kind, base, amount)) @(posedge aclk);
+      run_command(commands[i]);
     end
   endtask
+
+  // ===========================================================================
+  // Resets and output stalls
+  // ===========================================================================
+
+  localparam logic [11:0] ADDR_ID         = 12'h000;
+  localparam logic [11:0] ADDR_CTRL       = 12'h00C;
+  localparam logic [11:0] ADDR_CRC_POLY_A = 12'h014;
+  localparam logic [31:0] ID_VALUE        = 32'h445A_4754;
+  localparam longint      DECODING_RECENT = 300;
+  localparam longint      STALL_LIMIT     = 400_000;
+
+  // phase bits of the mask field of H and S commands
+  localparam int PHASE_INPUT    = 0;
+  localparam int PHASE_OUTPUT   = 1;
+  localparam int PHASE_DECODING = 2;
+
+  bit          in_soft_reset;
+  int unsigned hard_resets;
+  int unsigned soft_resets;
+  longint      last_pulse_cycle;
+  int unsigned last_pulses;
+
+  initial begin
+    last_pulse_cycle = -1_000_000;
+    last_pulses      = 0;
+  end
+
+  always @(posedge aclk) begin
+    if (u_dut.u_tdec_checker.pulses != last_pulses) begin
+      last_pulses      <= u_dut.u_tdec_checker.pulses;
+      last_pulse_cycle <= cycle;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (in_soft_reset && s_axis_tready) dzg_tb_pkg::report_error("s_axis_tready high in soft reset");
+  end
+
+  // Check that the block is in the phases the command asks for, and print
+  // where the reset falls.
+  function automatic void check_phase(input string what, input logic [31:0] phases, input string where);
+    bit input_open;
+    bit output_open;
+    bit decoding;
+    input_open  = u_source.in_packet;
+    output_open = (u_scoreboard.beat_in_job != 0);
+    decoding    = (cycle - last_pulse_cycle) < DECODING_RECENT;
+    $display("TB %s at cycle %0d: input in packet %0b, output beat %0d of job %0d, last half-iteration pulse %0d cycles ago",
+             what, cycle, input_open, u_scoreboard.beat_in_job, u_scoreboard.current_job, cycle - last_pulse_cycle);
+    if (phases[PHASE_INPUT] && !input_open) dzg_tb_pkg::report_error({where, ": ", what, " not inside an input packet"});
+    if (phases[PHASE_OUTPUT] && !output_open) dzg_tb_pkg::report_error({where, ": ", what, " not inside an output packet"});
+    if (phases[PHASE_DECODING] && !decoding) dzg_tb_pkg::report_error({where, ": ", what, " not inside a half-iteration"});
+  endfunction
+
+  // aresetn low for the given cycles, then in the first cycle a master may
+  // drive: a header offered, output ready, a register write and read issued.
+  task automatic hard_reset(input int unsigned low_cycles, input logic [31:0] poly_a, input logic [31:0] phases,
+                            input string where);
+    int unsigned gap;
+    int unsigned ready;
+    int unsigned delay;
+    logic [31:0] rdata;
+    logic [1:0]  rresp;
+    logic [1:0]  bresp;
+
+    @(negedge aclk);
+    check_phase("hard reset", phases, where);
+    aresetn = 1'b0;
+    hard_resets++;
+    u_scoreboard.hard_reset(u_source.packets_accepted);
+    repeat (low_cycles) @(negedge aclk);
+    if (u_source.beats.size() == 0) dzg_tb_pkg::report_error({where, ": no header left to offer after the hard reset"});
+
+    gap                  = u_source.gap_percent;
+    ready                = u_sink.ready_percent;
+    delay                = u_axil.delay_max;
+    u_source.gap_percent = 0;
+    u_sink.ready_percent = 100;
+    u_axil.delay_max     = 0;
+    aresetn              = 1'b1;
+    @(posedge aclk);
+    fork
+      u_axil.write(ADDR_CRC_POLY_A, poly_a, 4'hF, bresp);
+      u_axil.read(ADDR_ID, rdata, rresp);
+      begin
+        @(negedge aclk);
+        if (!s_axis_tvalid || !m_axis_tready || !s_axil_awvalid || !s_axil_wvalid || !s_axil_arvalid) begin
+          dzg_tb_pkg::report_error({where, ": not every port was driven in the first cycle after the hard reset"});
+        end
+        u_source.gap_percent = gap;
+        u_sink.ready_percent = ready;
+      end
+    join
+    u_axil.delay_max = delay;
+
+    register_checks += 3;
+    if (bresp !== 2'b00) dzg_tb_pkg::report_error($sformatf("%s: first write after the hard reset answered %0d", where, bresp));
+    if ((rresp !== 2'b00) || (rdata !== ID_VALUE)) begin
+      dzg_tb_pkg::report_error($sformatf("%s: first read after the hard reset gave %08h response %0d", where, rdata, rresp));
+    end
+    u_axil.read(ADDR_CRC_POLY_A, rdata, rresp);
+    if (rdata !== poly_a) dzg_tb_pkg::report_error($sformatf("%s: CRC_POLY_A %08h after the first write of %08h", where,
+                                                             rdata, poly_a));
+  endtask
+
+  // The output is frozen around the write so that the beat on the bus when
+  // the soft reset takes hold is known.
+  task automatic soft_reset_begin(input logic [31:0] phases, input string where);
+    logic [1:0] resp;
+    if (in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset already in force"});
+    u_sink.hold = 1'b1;
+    @(posedge aclk);
+    @(negedge aclk);
+    check_phase("soft reset", phases, where);
+    u_axil.write(ADDR_CTRL, 32'h1, 4'hF, resp);
+    register_checks++;
+    if (resp !== 2'b00) dzg_tb_pkg::report_error($sformatf("%s: soft reset write answered %0d", where, resp));
+    @(negedge aclk);
+    in_soft_reset = 1'b1;
+    soft_resets++;
+    u_scoreboard.soft_reset_begin(m_axis_tvalid);
+    u_sink.hold = 1'b0;
+  endtask
+
+  task automatic soft_reset_end(input string where);
+    logic [1:0] resp;
+    if (!in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset not in force"});
+    @(negedge aclk);
+    u_scoreboard.soft_reset_end(u_source.packets_accepted);
+    in_soft_reset = 1'b0;
+    u_axil.write(ADDR_CTRL, 32'h0, 4'hF, resp);
+    register_checks++;
+    if (resp !== 2'b00) dzg_tb_pkg::report_error($sformatf("%s: soft reset release answered %0d", where, resp));
+  endtask
+
+  // Hold the output until the input has been refused for the given number of
+  // cycles in a row, then release it.
+  task automatic output_stall_until_backpressure(input int unsigned refused_cycles, input string where);
+    int unsigned run;
+    longint      start;
+    u_sink.hold = 1'b1;
+    start       = cycle;
+    run         = 0;
+    while ((run < refused_cycles) && (cycle - start < STALL_LIMIT)) begin
+      @(posedge aclk);
+      run = (s_axis_tvalid && !s_axis_tready) ? run + 1 : 0;
+    end
+    u_sink.hold = 1'b0;
+    if (run < refused_cycles) begin
+      dzg_tb_pkg::report_error($sformatf("%s: input not refused for %0d cycles within %0d cycles of output stall", where,
+                                         refused_cycles, STALL_LIMIT));
+    end else begin
+      $display("TB output held %0d cycles until the input was refused for %0d cycles, %0d input beats queued",
+               cycle - start, refused_cycles, u_source.beats.size());
+    end
+  endtask
+
+  // ===========================================================================
+  // Input rate
+  // ===========================================================================
+
+  // Accepted beats per cycle between a quarter and three quarters of packet
+  // rate_job, counted in packets since the start.
+  int unsigned rate_packet;
+  int unsigned rate_beat;
+  longint      rate_first;
+  longint      rate_last;
+  int unsigned rate_span;
+
+  initial begin
+    rate_first = -1;
+    rate_last  = -1;
+  end
+
+  always @(posedge aclk) begin
+    if (aresetn && s_axis_tvalid && s_axis_tready) begin
+      if ((rate_job >= 0) && (rate_packet == rate_job) && (rate_packet < packet_beats.size())) begin
+        if (rate_beat == packet_beats[rate_packet] / 4) rate_first <= cycle;
+        if (rate_beat == 3 * packet_beats[rate_packet] / 4) begin
+          rate_last <= cycle;
+          rate_span <= 3 * packet_beats[rate_packet] / 4 - packet_beats[rate_packet] / 4;
+        end
+      end
+      rate_beat   <= s_axis_tlast ? 0 : rate_beat + 1;
+      rate_packet <= rate_packet + (s_axis_tlast ? 1 : 0);
+    end
+  end
 
   // ===========================================================================
   // Test sequence
@@ -486,8 +736,8 @@ module tb;
     problem = load_input({vector_dir, "/in.hex"});
     if (problem == "") problem = load_output({vector_dir, "/out.hex"});
     if (problem == "") problem = load_commands({vector_dir, "/regs.txt"});
-    if ((problem == "") && (input_jobs != u_scoreboard.status_beats)) begin
-      problem = $sformatf("in.hex holds %0d jobs but out.hex %0d status beats", input_jobs, u_scoreboard.status_beats);
+    if ((problem == "") && (input_jobs != u_scoreboard.job_count)) begin
+      problem = $sformatf("in.hex holds %0d jobs but out.hex %0d status beats", input_jobs, u_scoreboard.job_count);
     end
     if (problem != "") finish_test(problem);
 
@@ -510,6 +760,22 @@ module tb;
     $display("TB %0d input beats sent, %0d of %0d output beats received, %0d mismatches, %0d register checks, %0d cycles",
              u_source.sent, u_scoreboard.received, u_scoreboard.expected_total, u_scoreboard.mismatches,
              register_checks, cycle);
+    $display("TB jobs: %0d output, %0d aborted, %0d dropped, %0d lost; %0d hard resets, %0d soft resets",
+             u_scoreboard.total_output, u_scoreboard.total_aborted, u_scoreboard.total_dropped,
+             u_scoreboard.total_lost, hard_resets, soft_resets);
+    if (in_soft_reset) finish_test("soft reset still in force at the end");
+    if (rate_job >= 0) begin
+      if ((rate_first < 0) || (rate_last <= rate_first)) begin
+        finish_test($sformatf("input rate of packet %0d not measured", rate_job));
+      end else begin
+        real rate;
+        rate = real'(rate_span) / real'(rate_last - rate_first);
+        $display("INPUT RATE %0.4f beats per cycle over %0d beats of packet %0d (minimum %0.3f)", rate, rate_span,
+                 rate_job, real'(rate_min) / 1000.0);
+        if (rate * 1000.0 < real'(rate_min)) finish_test($sformatf("input rate %0.4f below %0.3f", rate,
+                                                                   real'(rate_min) / 1000.0));
+      end
+    end
     if (interval_max != 0) begin
       real    mean;
       longint worst;

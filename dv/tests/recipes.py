@@ -294,6 +294,12 @@ def mixed(rng):
 # polynomials written before the traffic of recipe crc_poly
 CUSTOM_POLYS = (0x5D6DCB, 0x000007)
 
+# polynomial B of the soft reset recipe, which a soft reset must keep
+SOFT_RESET_POLYS = (dzg_model.POLY_A, 0x0A0A11)
+
+# polynomial A written in the first cycle after each hard reset
+HARD_RESET_POLY_A = 0x00C0FFEE
+
 
 def crc_poly(rng):
     tag = Tags(rng)
@@ -308,6 +314,125 @@ def crc_poly(rng):
 
 def regs_reset(rng):
     return []
+
+
+# =============================================================================
+# Reset, register and corner-case recipes
+# =============================================================================
+
+def with_halves(rng, want, tag, k, snr, step=0.5, tries=40, crc_pass=None, **options):
+    """A job whose model decoding outputs half-iteration want (and the CRC
+    verdict crc_pass when given), found by raising the SNR from snr (want 1)
+    or by trying fresh noise."""
+    polys = options.get("polys", (dzg_model.POLY_A, dzg_model.POLY_B))
+    for _ in range(tries):
+        job = make_job(rng, tag, k, snr=snr, **options)
+        result = dzg_model.decode_job(job, polys[0], polys[1])
+        if result.halves == want and crc_pass in (None, result.crc_pass):
+            return job
+        if result.halves > want and want == 1:
+            snr += step
+    raise SystemExit("no job of K %d decodes in %d half-iterations" % (k, want))
+
+
+def hard_reset(rng):
+    """Three hard resets: in a half-iteration, in an input packet and in an
+    output packet. CRC polynomial A is rewritten after each, so no job uses it."""
+    tag = Tags(rng)
+    jobs = [make_job(rng, tag(), 2048, max_iter=4, crc_sel=CRC_B),
+            make_job(rng, tag(), 512, max_iter=2)]
+    jobs += [make_job(rng, tag(), 2048, max_iter=2, alg=index % 2, crc_sel=CRC_B)
+             for index in range(5)]
+    for k in (40, 1024, 512, 40, 256, 1024):
+        jobs.append(make_job(rng, tag(), k, max_iter=2, alg=len(jobs) % 2,
+                             crc_sel=(CRC_NONE, CRC_B)[len(jobs) % 2]))
+    return jobs
+
+
+def soft_reset_alone(rng):
+    """Soft resets with one job in the block: in a half-iteration, in an
+    input packet and in an output packet, each followed by a decoded job."""
+    tag = Tags(rng)
+    polys = SOFT_RESET_POLYS
+    return [make_job(rng, tag(), 6144, max_iter=3, crc_sel=CRC_B, polys=polys),
+            make_job(rng, tag(), 256, max_iter=2, crc_sel=CRC_B, polys=polys),
+            make_job(rng, tag(), 2048, max_iter=2, alg=MAX_LOG),
+            make_job(rng, tag(), 40, max_iter=3, crc_sel=CRC_B, polys=polys),
+            make_job(rng, tag(), 2048, max_iter=1, crc_sel=CRC_B, polys=polys),
+            make_job(rng, tag(), 512, max_iter=2, alg=MAX_LOG, crc_sel=CRC_B, polys=polys)]
+
+
+def soft_reset_traffic(rng):
+    """Soft resets while several jobs are in the block."""
+    tag = Tags(rng)
+    jobs = []
+    for index in range(12):
+        k = int(rng.choice([1024, 2048, 2048, 4096]))
+        jobs.append(make_job(rng, tag(), k, max_iter=int(rng.integers(1, 3)), alg=index % 2,
+                             crc_sel=(CRC_NONE, CRC_A, CRC_B)[index % 3],
+                             stop_mode=(STOP_OFF, STOP_AGREE)[index % 2]))
+    return jobs
+
+
+def regs_access(rng):
+    """Two rejected jobs, then one decoded job with a failing CRC, to set
+    the error bits and every counter but JOBS_ABORTED."""
+    tag = Tags(rng)
+    f1, f2 = lte.qpp_coeffs(64)
+    short = make_job(rng, tag(), 64, max_iter=1)
+    short.length_error = -2
+    return [raw_job(rng, tag(), 44, 0, f1, f2),
+            short,
+            make_job(rng, tag(), 40, snr=-4.0, max_iter=1, crc_sel=CRC_A)]
+
+
+def crc_odd_w(rng):
+    """CRC early stop after the first D1 at the odd-W sizes of N = 8."""
+    tag = Tags(rng)
+    return [with_halves(rng, 1, tag(), 6136, 2.0, max_iter=4, crc_sel=CRC_A, stop_mode=STOP_CRC),
+            with_halves(rng, 1, tag(), 1048, 3.0, max_iter=4, alg=MAX_LOG, crc_sel=CRC_B,
+                        stop_mode=STOP_CRC),
+            with_halves(rng, 1, tag(), 4088, 2.0, max_iter=4, crc_sel=CRC_B, stop_mode=STOP_CRC_AGREE)]
+
+
+def crc_k1088(rng):
+    """CRC early stop at K = 1088, W = 34, windows of 1 and 16 steps."""
+    tag = Tags(rng)
+    return [with_halves(rng, 1, tag(), 1088, 2.5, max_iter=4, crc_sel=CRC_A, stop_mode=STOP_CRC),
+            with_halves(rng, 3, tag(), 1088, 4.5, max_iter=6, alg=MAX_LOG, crc_sel=CRC_B,
+                        stop_mode=STOP_CRC),
+            with_halves(rng, 5, tag(), 1088, 3.0, max_iter=6, crc_sel=CRC_A, stop_mode=STOP_CRC),
+            with_halves(rng, 7, tag(), 1088, 2.0, max_iter=6, crc_sel=CRC_B, stop_mode=STOP_CRC_AGREE)]
+
+
+def crc_each_poly(rng):
+    """For each polynomial, a CRC that passes after the first D1 and one that
+    never passes."""
+    tag = Tags(rng)
+    return [with_halves(rng, 1, tag(), 512, 3.0, max_iter=3, crc_sel=CRC_A, stop_mode=STOP_CRC),
+            with_halves(rng, 6, tag(), 512, -2.0, max_iter=3, alg=MAX_LOG, crc_sel=CRC_A,
+                        stop_mode=STOP_CRC, crc_pass=0),
+            with_halves(rng, 1, tag(), 512, 3.0, max_iter=3, alg=MAX_LOG, crc_sel=CRC_B,
+                        stop_mode=STOP_CRC),
+            with_halves(rng, 6, tag(), 512, -2.0, max_iter=3, crc_sel=CRC_B, stop_mode=STOP_CRC,
+                        crc_pass=0)]
+
+
+def alt_backpressure(rng):
+    """Alternating K = 40 and 6,144 behind a stalled output."""
+    tag = Tags(rng)
+    jobs = []
+    for index in range(6):
+        k = (40, 6144)[index % 2]
+        jobs.append(make_job(rng, tag(), k, max_iter=2, alg=(index // 2) % 2,
+                             crc_sel=(CRC_A, CRC_B, CRC_NONE)[index % 3]))
+    return jobs
+
+
+def input_rate(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 6144, max_iter=1, crc_sel=CRC_A),
+            make_job(rng, tag(), 6144, max_iter=1, alg=MAX_LOG, crc_sel=CRC_B)]
 
 
 RECIPES = {
@@ -327,6 +452,15 @@ RECIPES = {
     "mixed": mixed,
     "crc_poly": crc_poly,
     "regs_reset": regs_reset,
+    "hard_reset": hard_reset,
+    "soft_reset_alone": soft_reset_alone,
+    "soft_reset_traffic": soft_reset_traffic,
+    "regs_access": regs_access,
+    "crc_odd_w": crc_odd_w,
+    "crc_k1088": crc_k1088,
+    "crc_each_poly": crc_each_poly,
+    "alt_backpressure": alt_backpressure,
+    "input_rate": input_rate,
 }
 
 NAMES = list(RECIPES)
@@ -335,7 +469,7 @@ NAMES = list(RECIPES)
 LONG = {"halfiter_sweep"}
 
 # CRC polynomials (A, B) in force for a recipe, when not the reset values
-POLYS = {"crc_poly": CUSTOM_POLYS}
+POLYS = {"crc_poly": CUSTOM_POLYS, "soft_reset_alone": SOFT_RESET_POLYS}
 
 
 def build(name, rng):
@@ -439,6 +573,8 @@ def regs(name):
     """Register command lines for recipe name (regs.txt)."""
     if name == "regs_reset":
         return reset_value_checks()
+    if name == "regs_access":
+        return regs_access_checks()
     lines = []
     if name in POLYS:
         poly_a, poly_b = POLYS[name]
@@ -446,7 +582,134 @@ def regs(name):
                   write("pre", "CRC_POLY_B", poly_b),
                   read("pre", "CRC_POLY_A", poly_a),
                   read("pre", "CRC_POLY_B", poly_b)]
-    return lines + counter_checks()
+    if name == "hard_reset":
+        lines += [read("post", "CRC_POLY_A", HARD_RESET_POLY_A),
+                  read("post", "CRC_POLY_B", dzg_model.POLY_B)]
+    return lines + events(name) + counter_checks()
+
+
+# =============================================================================
+# Reset and stall commands
+# =============================================================================
+
+# Triggers beyond pre, post and sN (N status beats from the start) count
+# from the end of the previous command: hN half-iteration starts, iN input
+# beats then an input packet with 4 beats or more to go, oN output beats
+# then an output packet under way with 3 beats or more to go, cN cycles.
+#
+# Operations beyond W, R, P and D:
+#   H  hard reset: aresetn low for addr cycles, then data written to
+#      CRC_POLY_A and ID read in the first cycle a master may drive
+#   S  soft reset: data 1 begins it, data 0 ends it
+#   B  output held until the input is refused for addr cycles in a row
+#   E  input limited to data packets from the start (FFFFFFFF no limit)
+# The mask of H and S names the phases the block must be in: bit 0 inside
+# an input packet, bit 1 inside an output packet, bit 2 in a half-iteration.
+
+PHASE_INPUT = 0x1
+PHASE_OUTPUT = 0x2
+PHASE_DECODING = 0x4
+
+
+def command(trigger, op, addr=0, data=0, mask=0, resp=OKAY):
+    return "%s %s %03X %08X %08X %d" % (trigger, op, addr, data & 0xFFFFFFFF, mask, resp)
+
+
+def hard_reset_at(trigger, phase, low_cycles=6):
+    return [command(trigger, "H", low_cycles, HARD_RESET_POLY_A, phase)]
+
+
+def soft_reset_at(trigger, phase, hold_cycles=40, checks=()):
+    lines = [command(trigger, "S", 0, 1, phase),
+             read("c0", "STATUS", 0x2, mask=0x2),
+             read("c0", "CTRL", 0x1)]
+    lines += list(checks)
+    lines += [command("c0", "D", hold_cycles),
+              command("c0", "S", 0, 0)]
+    return lines
+
+
+def events(name):
+    """Commands between pre and post."""
+    if name == "hard_reset":
+        return ([command("h3", "D", 0x28)] +
+                hard_reset_at("c0", PHASE_DECODING) +
+                hard_reset_at("i100", PHASE_INPUT) +
+                hard_reset_at("o8", PHASE_OUTPUT))
+    if name == "soft_reset_alone":
+        keep = [read("c0", "CRC_POLY_B", SOFT_RESET_POLYS[1])]
+        return ([command("pre", "E", 0, 1)] +
+                [command("h2", "D", 0x28)] +
+                soft_reset_at("c0", PHASE_DECODING, checks=keep) +
+                [command("c0", "E", 0, 2)] +
+                [command("s1", "E", 0, 3)] +
+                soft_reset_at("i100", PHASE_INPUT, checks=keep) +
+                [command("c0", "E", 0, 4)] +
+                [command("s2", "E", 0, 5)] +
+                soft_reset_at("o10", PHASE_OUTPUT, checks=keep) +
+                [command("c0", "E", 0, 6)])
+    if name == "soft_reset_traffic":
+        return ([command("h4", "D", 0x28)] +
+                soft_reset_at("c0", PHASE_DECODING) +
+                soft_reset_at("i120", PHASE_INPUT, hold_cycles=100) +
+                soft_reset_at("o6", PHASE_OUTPUT, hold_cycles=10))
+    if name == "alt_backpressure":
+        return [command("c1", "B", 3000)]
+    return []
+
+
+def regs_access_checks():
+    """Access types beyond the reset values of regs_reset."""
+    ro = ("ID", "VERSION", "CONFIG", "STATUS", "JOBS_IN", "JOBS_OUT", "JOBS_ERR",
+          "JOBS_ABORTED", "CRC_FAILS")
+    lines = [read("pre", name, RESET_VALUES[name]) for name in RESET_VALUES]
+    # read-only registers answer OKAY and keep their value
+    for name in ro:
+        lines += [write("pre", name, 0xFFFFFFFF), read("pre", name, RESET_VALUES[name])]
+    # unmapped offsets, reads return zero
+    for addr in (0x034, 0x038, 0x0FC, 0x400, 0xFFC):
+        lines += [write("pre", addr, 0xFFFFFFFF, resp=SLVERR),
+                  read("pre", addr, 0, resp=SLVERR)]
+    # byte writes on polynomial A, reserved bits read zero
+    lines += [write("pre", "CRC_POLY_A", 0x12345678, strb=0x1),
+              read("pre", "CRC_POLY_A", 0x00864C78),
+              write("pre", "CRC_POLY_A", 0xABCDEF01, strb=0x8),
+              read("pre", "CRC_POLY_A", 0x00864C78),
+              write("pre", "CRC_POLY_A", 0xABCDEF01, strb=0x6),
+              read("pre", "CRC_POLY_A", 0x00CDEF78),
+              write("pre", 0x017, 0x00864CFB),
+              read("pre", "CRC_POLY_A", 0x00864CFB)]
+    # CTRL: soft_reset reads back, clear_counters and reserved bits read zero
+    lines += [write("pre", "CTRL", 0xFFFFFFFC),
+              read("pre", "CTRL", 0),
+              write("pre", "CTRL", 0x1),
+              read("pre", "CTRL", 0x1),
+              read("pre", "STATUS", 0x2, mask=0x2),
+              write("pre", "CTRL", 0x0),
+              read("pre", "CTRL", 0),
+              read("pre", "STATUS", 0, mask=0xF, op="P")]
+    # after the three jobs: error bits, counters, W1C by byte, clear_counters
+    err = (1 << 1) | (1 << 9)
+    lines += [read("s3", "STATUS", 0, mask=0xF, op="P"),
+              read("s3", "ERR_STATUS", err),
+              read("s3", "JOBS_IN", 3),
+              read("s3", "JOBS_OUT", 3),
+              read("s3", "JOBS_ERR", 2),
+              read("s3", "JOBS_ABORTED", 0),
+              read("s3", "CRC_FAILS", "@crc_fails"),
+              write("s3", "ERR_STATUS", 0xFFFFFDFF),
+              read("s3", "ERR_STATUS", err & ~0x2),
+              write("s3", "ERR_STATUS", 0x200, strb=0x1),
+              read("s3", "ERR_STATUS", 0x200),
+              write("s3", "ERR_STATUS", 0x200, strb=0x2),
+              read("s3", "ERR_STATUS", 0),
+              write("s3", "ERR_STATUS", 0x2),
+              read("s3", "ERR_STATUS", 0),
+              write("s3", "CTRL", 0x2),
+              read("s3", "CTRL", 0)]
+    lines += [read("post", name, 0) for name in
+              ("JOBS_IN", "JOBS_OUT", "JOBS_ERR", "JOBS_ABORTED", "CRC_FAILS", "ERR_STATUS")]
+    return lines
 
 
 REGS_HEADER = "# trigger op addr data mask resp"
