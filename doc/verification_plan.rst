@@ -1,0 +1,150 @@
+=====================================
+Dziggetai-TDEC verification plan
+=====================================
+
+The block is verified against one transaction-level reference model, written
+in NumPy from the interface specification by engineers who did not read the
+RTL. A job goes in, and the model returns the hard bits, the number of
+half-iterations run, the CRC verdict and the error code. The model, the LTE
+encoder and the AWGN channel generate every test input at test time from
+fixed seeds. Where the model and the RTL disagree, the specification decides
+which one is fixed.
+
+1. Reference model
+==================
+
+The following table lists the model files in ``dv/model``.
+
+==================  ===========================================================
+File                Content
+==================  ===========================================================
+``lte.py``          QPP coefficients for every legal K, LTE encoder with
+                    termination, CRC, BPSK over AWGN and LLR quantization
+``dzg_model.py``    Bit-exact model of the decoder, vectorized over workers,
+                    with the worker-level function used by the SISO testbench
+``dzg_float.py``    Floating-point Log-MAP decoder over the whole block, the
+                    accuracy reference
+``accuracy.py``     Block error rate study of the fixed-point model against
+                    the floating-point reference
+``vectors.py``      Input and expected output beats of a job list
+``test_model.py``   Self-checks, including a scalar loop-by-loop model that
+                    the vectorized model must match at every half-iteration
+==================  ===========================================================
+
+2. Testbenches
+==============
+
+All testbenches are module-based SystemVerilog with tasks and bus-functional
+models. They run in the simulator and in Verilator. Every run ends with one
+verdict line, and a run that checked nothing fails. ``dv/run_tests.py`` runs
+the lists ``dv/tests/units.txt`` and ``dv/tests/tests.txt`` and counts the
+verdicts. A test listed in ``dv/tests/known_issues.txt`` fails on a known
+design fault, is reported on every run and does not fail the run.
+
+2.1 Unit testbenches
+--------------------
+
+The following table lists the unit testbenches. Each takes its expected values
+from the model, from a script written from the specification, or from a
+testbench-side model, never from the design.
+
+==================  ======================================  ========================================
+Unit                Testbench                               Expected values
+==================  ======================================  ========================================
+dzg_siso            ``dv/siso/tb_dzg_siso.sv``              ``worker_pass`` of the model, every E,
+                                                            hard bit and boundary vector
+dzg_tail            ``dv/siso/tb_dzg_tail.sv``              tail vectors of the model
+dzg_ingress         ``dv/ingress/tb_dzg_ingress.sv``        word image built from the stream mapping
+dzg_llrbuf          ``dv/llrbuf/tb_dzg_llrbuf.sv``          LLR of every worker and step
+dzg_qpp             ``dv/qpp/tb_qpp.sv``                    Pi(j) computed directly in Python
+dzg_sched           ``dv/sched/tb_sched.sv``                step streams from the schedule rules
+dzg_iterctl         ``dv/sched/tb_iterctl.sv``              job order, halves and handshakes
+dzg_xbar            ``dv/xbar/dzg_xbar_tb.sv``              lane and worker permutations
+dzg_extmem          ``dv/xbar/dzg_extmem_tb.sv``            associative-array memory model
+RAM wrappers        ``dv/xbar/dzg_ram_tb.sv``               associative-array memory model
+dzg_egress          ``dv/egress/tb_egress.sv``              natural-order packing and bit-serial CRC
+dzg_regs            ``dv/regs/tb_regs.sv``                  register map and the C header's offsets
+==================  ======================================  ========================================
+
+2.2 Top-level tests
+-------------------
+
+The top-level testbench ``dv/tb/tb_dzg_tdec.sv`` drives the input through a
+source with random gaps, takes the output through a sink with random
+backpressure, issues register traffic through an AXI4-Lite master, and
+compares every output beat with the model. Protocol checkers are bound to the
+three ports, and a cycle watchdog fails a hung run. The following table lists
+the tests.
+
+======================  ==========================================================
+Test                    Purpose
+======================  ==========================================================
+``k6144_it1``           K = 6,144 at one iteration, both algorithms
+``k6144_it6``           K = 6,144 at six iterations, both algorithms
+``workers``             Every worker count, K = 40 to 6,144, including 6,128 and 6,136
+``fillers``             Filler bits, K = 40 on one worker
+``k40_after_6144``      A small job right after a large one
+``k40_first``           K = 40 as the first job after reset
+``iterations``          K = 1,024, 2,048 and 6,144 at several iterations
+``throughput``          Back-to-back K = 6,144 at six iterations, output ready 50%
+``bad_headers``         Every header error and both length errors among good jobs
+``stop_agree``          Early stop by agreement
+``stop_never``          CRC that never passes
+``stop_crc``            CRC early stop
+``crc_odd_w``           CRC early stop at K = 6,136, 1,048 and 4,088
+``crc_k1088``           CRC early stop with a one-step first window
+``crc_each_poly``       CRC passing after one iteration and never, each polynomial
+``crc_poly``            Polynomial writes while jobs wait and decode
+``mixed``               Random mix of sizes, modes and algorithms
+``mixed_out_stall``     The mix with the output mostly stalled
+``mixed_in_starve``     The mix with the input mostly idle
+``alt_backpressure``    Alternating 40 and 6,144 with the output held until the
+                        input is refused
+``input_rate``          Accepted input beats per cycle over a long job
+``hard_reset``          Hard reset in a half-iteration, an input packet and an
+                        output packet, each followed by a first-cycle access
+``soft_reset_alone``    Soft reset in each phase with one job in the block
+``soft_reset_traffic``  Soft reset in each phase under traffic
+``regs_reset``          Register reset values
+``regs_access``         Register access types, byte writes, SLVERR, counters
+``halfiter_sweep``      Half-iteration length at every legal K (``make sweep``)
+======================  ==========================================================
+
+3. Assertions
+=============
+
+Concurrent assertions sit in checker modules bound to the units
+(``dv/checkers``) and to the ports (``dv/tb``). The following table lists the
+invariants they hold.
+
+==========================  ===================================================
+Checker                     Invariants
+==========================  ===================================================
+``dzg_qpp_checker``         Active lanes distinct and inside the fold, every
+                            address read once and written once per
+                            half-iteration
+``dzg_xbar_checker``        Write permutation a bijection, enabled groups
+                            inside the fold, fixed latencies
+``dzg_siso_checker``        State-metric spread below 512, alpha pushed before
+                            popped, LIFO bounds, output pattern
+``dzg_nii_store_checker``   Write queue, read and write rows, fold geometry
+``dzg_iterctl_checker``     Descriptor and half handshakes, done after landing,
+                            halves of each job
+``dzg_ingress_checker``     Stream handshake, one write a cycle, claims
+``dzg_llrbuf_checker``      One access per macro a cycle, reads of the
+                            decoding half only
+``dzg_egress_checker``      Output held until accepted, order, no write into a
+                            draining half
+``dzg_regs_checker``        AXI4-Lite channel rules
+``dzg_tdec_checker``        Half-iteration length at most K/N + 48, decoder
+                            alternation, job constants
+==========================  ===================================================
+
+4. Mutants
+==========
+
+Thirty one-line faults were drawn with ``shuf`` across the units by
+``dv/mutants/draw.py``, half in control logic, and recorded in
+``dv/mutants/mutants.csv`` with the test expected to catch each. These are
+deliberate test bugs. ``make mutants`` applies each one to a copy of the RTL
+and runs its test. A build error or a wall-clock time-out is not a kill.
