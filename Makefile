@@ -15,7 +15,7 @@ TB_F         := dv/tb/tb.f
 
 include tools/tools.mk
 
-.PHONY: ci lint test test-model test-units test-top sweep elab accuracy mutants clean
+.PHONY: ci lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv clean
 
 ci: lint test elab
 
@@ -68,6 +68,9 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --sim '$(SIM_TEMPLATE)' --top-files $(SIM_TOP_FILES) \
 	  --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_ARGS)
 
+mutants-equiv:
+	$(PYTHON) dv/mutants/equiv.py --all
+
 # =============================================================================
 # Elaboration
 # =============================================================================
@@ -82,6 +85,9 @@ elab:
 
 accuracy:
 	$(PYTHON) dv/model/accuracy.py
+
+accuracy-quick:
+	$(PYTHON) dv/model/accuracy.py --quick
 
 clean:
 	rm -rf $(BUILD)

@@ -94,7 +94,8 @@ def run_one(test, args):
         handle.write(output)
 
     # a verdict is "TEST name PASS", "TEST name FAIL: why", or a line that starts with PASS or FAIL
-    verdicts = re.findall(r'^(?:TEST (\S+) )?(PASS\b.*|FAIL\b.*)$', output, re.MULTILINE)
+    # a simulator may put its own message prefix before a verdict that comes through $error
+    verdicts = re.findall(r'(?:^|\bTEST (\S+) )(PASS\b.*|FAIL\b.*)$', output, re.MULTILINE)
     passed = code == 0 and len(verdicts) == 1 and verdicts[0][1].startswith('PASS')
     if passed:
         reason = ''

@@ -16,9 +16,12 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, 'dv/mutants/mutants.csv')
+EXTRA = os.path.join(ROOT, 'dv/mutants/extra_tests.csv')
 
 # a survivor with one of these statuses in the table is accepted
 ACCEPTED = ('waived', 'equivalent')
+
+CLEAN_LOGS = {}
 
 
 # =============================================================================
@@ -113,7 +116,7 @@ def slang_builds(tree, log):
 # One run
 # =============================================================================
 
-def run_test(tree, test, args, timeout):
+def run_test(tree, test, args, timeout, clean_log=''):
     kind, path = listed(tree, test)
     if kind is None:
         return 'no such test', '', 0.0
@@ -139,20 +142,42 @@ def run_test(tree, test, args, timeout):
         return 'time-out', line, seconds
     if 'vector generation failed' in line:
         return 'no vectors', line, seconds
-    if re.search(r'^TEST \S+ ', sim, re.MULTILINE) or re.search(r'^TEST \S+ FAIL', line):
-        return 'fail', line, seconds
+    evidence = failure_evidence(sim, clean_log)
+    if evidence:
+        return 'fail', evidence, seconds
     # a run that gave no verdict may not have built, so it is no kill
     return 'no verdict', line, seconds
+
+
+def failure_evidence(sim, clean_log):
+    # A testbench verdict, watchdog or checker message names its file under dv/.
+    # Lines the unmutated run printed too are not evidence.
+    clean = set(clean_log.split('\n'))
+    for line in sim.split('\n'):
+        if re.search(r'\bTEST \S+ FAIL', line):
+            return line.strip()
+    for line in sim.split('\n'):
+        if line not in clean and re.search(r'\bdv/\S+:\d+', line) \
+                and re.search(r'(?i)fail|error|time-?out|watchdog|mismatch|expired', line):
+            return line.strip()
+    return ''
 
 
 def baseline(test, args):
     folder = os.path.join(args.build, 'baseline', test)
     tree = make_copy(folder)
     verdict, line, seconds = run_test(tree, test, args, args.timeout)
+    log = os.path.join(tree, 'build/run', test, 'sim.log')
+    CLEAN_LOGS[test] = open(log).read() if os.path.exists(log) else ''
     return test, verdict, line, seconds
 
 
-def run_mutant(row, args, limits):
+STATUS_OF = {'pass': 'survived', 'fail': 'killed', 'time-out': 'time-out',
+             'no such test': 'no such test', 'no vectors': 'no vectors',
+             'no verdict': 'no verdict'}
+
+
+def run_mutant(row, args, limits, extra):
     folder = os.path.join(args.build, row['id'])
     tree = make_copy(folder)
     gone = apply_mutant(tree, row)
@@ -160,14 +185,34 @@ def run_mutant(row, args, limits):
         return row['id'], gone, ''
     if not slang_builds(tree, os.path.join(folder, 'build.log')):
         return row['id'], 'did not build', ''
-    verdict, line, seconds = run_test(tree, row['test'], args, limits.get(row['test'],
-                                                                          args.timeout))
-    status = {'pass': 'survived', 'fail': 'killed', 'time-out': 'time-out',
-              'no such test': 'no such test', 'no vectors': 'no vectors',
-              'no verdict': 'no verdict'}[verdict]
-    if not args.keep and status == 'killed':
+    verdict, line, seconds = run_test(tree, row['test'], args,
+                                      limits.get(row['test'], args.timeout),
+                                      CLEAN_LOGS.get(row['test'], ''))
+    status = STATUS_OF[verdict]
+
+    # tests added for a survivor or a time-out of the drawn test
+    for test in extra.get(row['id'], []):
+        if status == 'killed':
+            break
+        verdict, line, seconds = run_test(tree, test, args, limits.get(test, args.timeout),
+                                          CLEAN_LOGS.get(test, ''))
+        if verdict == 'fail':
+            status = 'killed by %s' % test
+        else:
+            line = '%s gives %s; %s' % (test, verdict, line)
+    if not args.keep and status.startswith('killed'):
         shutil.rmtree(tree, ignore_errors=True)
     return row['id'], status, line
+
+
+def read_extra(path):
+    extra = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            body = '\n'.join(line for line in handle if not line.startswith('#'))
+        for row in csv.DictReader(io.StringIO(body)):
+            extra.setdefault(row['id'], []).append(row['test'])
+    return extra
 
 
 # =============================================================================
@@ -179,6 +224,7 @@ def main():
     parser.add_argument('--sim', required=True, help='simulator command template')
     parser.add_argument('--top-files', required=True, help='file lists of the top-level tests')
     parser.add_argument('--table', default=TABLE)
+    parser.add_argument('--extra', default=EXTRA, help='tests added for survivors')
     parser.add_argument('--build', default=os.path.join(ROOT, 'build/mutants'))
     parser.add_argument('--only', nargs='*', default=[])
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
@@ -194,7 +240,9 @@ def main():
         rows = [row for row in rows if row['id'] in args.only]
 
     # every test runs once unmutated, and sets the wall-clock limit of its mutants
-    tests = sorted({row['test'] for row in rows})
+    extra = read_extra(args.extra)
+    tests = sorted({row['test'] for row in rows} |
+                   {test for row in rows for test in extra.get(row['id'], [])})
     limits = {}
     clean = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -208,11 +256,17 @@ def main():
 
     results = {}
     runnable = [row for row in rows if clean[row['test']] == 'pass']
+    for test, verdict in clean.items():
+        if verdict != 'pass':
+            for ids in extra.values():
+                if test in ids:
+                    ids.remove(test)
     for row in rows:
         if clean[row['test']] != 'pass':
             results[row['id']] = 'baseline %s' % clean[row['test']]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, status, line in pool.map(lambda r: run_mutant(r, args, limits), runnable):
+        for ident, status, line in pool.map(lambda r: run_mutant(r, args, limits, extra),
+                                            runnable):
             results[ident] = status
             print('%-4s %-14s %s' % (ident, status, line), flush=True)
 
@@ -223,7 +277,10 @@ def main():
     for row in rows:
         status = results.get(row['id'], '')
         accepted = row['status'].startswith(ACCEPTED)
-        if status == 'survived' and not accepted:
+        # a row whose line is gone or that does not build leaves the table, and a
+        # run that could not be judged fails like a survivor
+        if not status.startswith('killed') and status not in ('line gone', 'did not build') \
+                and not accepted:
             survivors.append(row['id'])
         print('%-4s %-24s %-5s %-8s %-9s %-16s %s%s' % (
             row['id'], os.path.basename(row['file']), row['line'], row['class'][:8],
@@ -236,7 +293,7 @@ def main():
     if args.update:
         write_status(args.table, results)
     if survivors:
-        print('survivors: %s' % ' '.join(survivors))
+        print('not killed: %s' % ' '.join(survivors))
         return 1
     return 0
 
