@@ -123,21 +123,62 @@ def llr_tree(terms, alg):
     return maxstar(maxstar(m01, m23, alg), maxstar(m45, m67, alg), alg)
 
 
-def extrinsic(le, alg):
+def extrinsic(le, alg, variant=None):
     if alg:
         le = (3 * le + 2) // 4
-    return np.clip(le, -EXT_MAX, EXT_MAX)
+    elif variant is not None and variant.ext_shift:
+        le = (variant.ext_mult * le + (1 << (variant.ext_shift - 1))) >> variant.ext_shift
+    limit = EXT_MAX if variant is None else variant.ext_max
+    return np.clip(le, -limit, limit)
 
 
-def tail_vector(tails6):
+def tail_vector(tails6, known=KNOWN, low=NII_MIN, high=NII_MAX):
     """Tail vector of one decoder from its six tail LLRs (already saturated)."""
     t = np.asarray(tails6, dtype=np.int32)
-    beta = KNOWN.copy()
+    beta = np.asarray(known, dtype=np.int32).copy()
     for m in (2, 1, 0):
         ls, lp = t[..., 2 * m], t[..., 2 * m + 1]
         beta = (beta[..., TERM_NEXT] + TERM_CU * ls[..., None]
                 + TERM_CZ * lp[..., None])
-    return boundary(beta)
+    beta = beta - beta[..., :1]
+    return np.clip(beta, low, high)
+
+# =============================================================================
+# Study variants
+# =============================================================================
+
+# Options of the accuracy study. SPEC is the specified decoder and the default
+# everywhere, and no other variant is in the RTL.
+
+@dataclass(frozen=True)
+class Variant:
+    ext_mult:  int = 1          # Log-MAP E = sat(round(ext_mult Le / 2^ext_shift))
+    ext_shift: int = 0
+    ext_max:   int = EXT_MAX
+    bnd_mult:  int = 1          # handed vectors scaled by bnd_mult / 2^bnd_shift
+    bnd_shift: int = 0
+    bnd_min:   int = NII_MIN
+    bnd_max:   int = NII_MAX
+    known:     int = NII_MIN    # entries 1 to 7 of the known-state vector
+    seg_acq:   int = 0          # segment ends acquired over L steps, 0 off
+
+
+SPEC = Variant()
+
+
+def handed(v, variant):
+    """Boundary vector handed to the next iteration under a variant."""
+    if variant is SPEC or variant == SPEC:
+        return boundary(v)
+    v = np.asarray(v, dtype=np.int32)
+    v = v - v[..., :1]
+    if variant.bnd_shift:
+        v = (variant.bnd_mult * v + (1 << (variant.bnd_shift - 1))) >> variant.bnd_shift
+    return np.clip(v, variant.bnd_min, variant.bnd_max)
+
+
+def spread(v):
+    return int(np.max(v.max(axis=-1) - v.min(axis=-1))) if v.size else 0
 
 # =============================================================================
 # Geometry
@@ -230,7 +271,8 @@ def _layout(w):
 # Vectorized half-iteration core
 # =============================================================================
 
-def half_core(ls, lp, la, alg, alpha_in, beta_in, nii_in):
+def half_core(ls, lp, la, alg, alpha_in, beta_in, nii_in, variant=SPEC,
+              probe=None):
     """One half-iteration of every worker of a batch.
 
     ls, lp, la: (B, N, W) step inputs of each worker in step order.
@@ -239,6 +281,9 @@ def half_core(ls, lp, la, alg, alpha_in, beta_in, nii_in):
     nii_in: (B, N, 2, C, 8) previous-iteration beta(b + 1) per chunk.
     Returns e, hard, le (B, N, W), alpha_end, beta_start (B, N, 2, 8) and
     nii_out (B, N, 2, C, 8) as boundary vectors.
+    When probe is a dict, the largest state-metric spread seen is kept in
+    probe["spread"], and under variant.seg_acq = L the beta L steps into each
+    segment in probe["beta_into"].
     """
     b_, n_, w = ls.shape
     lay = _layout(w)
@@ -256,8 +301,8 @@ def half_core(ls, lp, la, alg, alpha_in, beta_in, nii_in):
     for q in range(s0):
         alpha[:, :, :, q + 1] = alpha_step(alpha[:, :, :, q], g0f[..., q],
                                            lpf[..., q], alg)
-    alpha_end = np.stack([boundary(alpha[:, :, 0, lay["s0"]]),
-                          boundary(alpha[:, :, 1, lay["s1"]])], axis=2)
+    alpha_end = np.stack([handed(alpha[:, :, 0, lay["s0"]], variant),
+                          handed(alpha[:, :, 1, lay["s1"]], variant)], axis=2)
 
     # window start values: segment end or acquisition step
     g0b = g0z[:, :, lay["bwd"]].reshape(b_, n_, 2, chunks, WIN_LEN)
@@ -274,10 +319,26 @@ def half_core(ls, lp, la, alg, alpha_in, beta_in, nii_in):
                                           g0b[..., pos], lpb[..., pos], alg)
 
     beta_start = np.stack(
-        [boundary(beta[:, :, s, lay["start_chunk"][s], lay["start_pos"][s]])
+        [handed(beta[:, :, s, lay["start_chunk"][s], lay["start_pos"][s]],
+                variant)
          for s in range(2)], axis=2)
     nii_out = np.where(lay["nii_mask"][None, None, :, :, None],
-                       boundary(beta[:, :, :, :, 1]), 0)
+                       handed(beta[:, :, :, :, 1], variant), 0)
+
+    if probe is not None:
+        probe["spread"] = max(probe.get("spread", 0), spread(alpha), spread(beta))
+        if variant.seg_acq:
+            # beta(k) from the backward pass over step k, not the start value
+            # of the window before
+            flat = []
+            for start, length in zip((0, s0), lay["seg_len"]):
+                k = start + variant.seg_acq
+                if k < start + length:
+                    flat.append(lay["beta_at"][k] - 1)
+                else:
+                    flat.append(lay["beta_at"][start + length - 1])
+            into = beta.reshape(b_, n_, -1, STATES)[:, :, flat]
+            probe["beta_into"] = handed(into, variant)
 
     # step outputs
     alpha_k = alpha.reshape(b_, n_, -1, STATES)[:, :, lay["alpha_at"]]
@@ -290,7 +351,7 @@ def half_core(ls, lp, la, alg, alpha_in, beta_in, nii_in):
         m.append(llr_tree(terms, alg))
     le = m[0] - m[1]
     hard = (le + ls + la) < 0
-    e = extrinsic(le, alg)
+    e = extrinsic(le, alg, variant)
     return e, hard, le, alpha_end, beta_start, nii_out
 
 # =============================================================================
@@ -399,8 +460,14 @@ def channel_values(llrs, k, fill):
     return ls, lp1, lp2, v[:, 3 * k:3 * k + 6], v[:, 3 * k + 6:3 * k + 12]
 
 
-def iterate(llrs, k, fill, f1, f2, alg, halves, nw=NW_MAX):
-    """Yield (h, hard (B, K) bool) for h = 1 to halves over a batch of blocks."""
+def iterate(llrs, k, fill, f1, f2, alg, halves, nw=NW_MAX, variant=SPEC,
+            probe=None):
+    """Yield (h, hard (B, K) bool) for h = 1 to halves over a batch of blocks.
+
+    variant and probe are for the accuracy study (see half_core).
+    """
+    if probe is None and variant.seg_acq:
+        probe = {}
     llrs = np.atleast_2d(np.asarray(llrs, np.int32))
     bsz = llrs.shape[0]
     geo = geometry(k, nw)
@@ -409,13 +476,16 @@ def iterate(llrs, k, fill, f1, f2, alg, halves, nw=NW_MAX):
     pi = np.array(lte.qpp(k, f1, f2), dtype=np.int32)
 
     ls, lp1, lp2, t1, t2 = channel_values(llrs, k, fill)
-    tails = (tail_vector(t1), tail_vector(t2))
+    known = np.array([0] + [variant.known] * (STATES - 1), dtype=np.int32)
+    tails = tuple(tail_vector(t, known, variant.bnd_min, variant.bnd_max)
+                  for t in (t1, t2))
     ext = np.zeros((bsz, k), np.int32)
     hard = np.zeros((bsz, k), bool)
 
     # previous-iteration vectors per decoder, uniform before the first
     prev = [dict(alpha_end=np.zeros((bsz, n, 2, STATES), np.int32),
                  beta_start=np.zeros((bsz, n, 2, STATES), np.int32),
+                 beta_into=np.zeros((bsz, n, 2, STATES), np.int32),
                  nii=np.zeros((bsz, n, 2, chunks, STATES), np.int32))
             for _ in range(2)]
 
@@ -424,7 +494,7 @@ def iterate(llrs, k, fill, f1, f2, alg, halves, nw=NW_MAX):
         p = prev[d]
 
         alpha_in = np.empty((bsz, n, 2, STATES), np.int32)
-        alpha_in[:, 0, 0] = KNOWN
+        alpha_in[:, 0, 0] = known
         alpha_in[:, 1:, 0] = p["alpha_end"][:, :-1, 1]
         alpha_in[:, :, 1] = p["alpha_end"][:, :, 0]
         beta_in = np.empty((bsz, n, 2, STATES), np.int32)
@@ -437,10 +507,27 @@ def iterate(llrs, k, fill, f1, f2, alg, halves, nw=NW_MAX):
         else:
             step_ls, step_lp, step_la = ls[:, pi], lp2, ext[:, pi]
         shape = (bsz, n, w)
+        step_ls, step_lp, step_la = (v.reshape(shape)
+                                     for v in (step_ls, step_lp, step_la))
+
+        # segment ends start L steps into the next segment
+        if variant.seg_acq:
+            g0 = step_ls + step_la
+            own = p["beta_into"][:, :, 1]
+            right = p["beta_into"][:, 1:, 0]
+            for j in range(variant.seg_acq - 1, -1, -1):
+                own = beta_step(own, g0[:, :, geo.s0 + j], step_lp[:, :, geo.s0 + j], alg)
+                right = beta_step(right, g0[:, 1:, j], step_lp[:, 1:, j], alg)
+                probe["spread"] = max(probe.get("spread", 0), spread(own),
+                                      spread(right))
+            beta_in[:, :, 0] = own
+            beta_in[:, :-1, 1] = right
+
         e, hd, _, a_end, b_start, nii_out = half_core(
-            step_ls.reshape(shape), step_lp.reshape(shape),
-            step_la.reshape(shape), alg, alpha_in, beta_in, p["nii"])
-        prev[d] = dict(alpha_end=a_end, beta_start=b_start, nii=nii_out)
+            step_ls, step_lp, step_la, alg, alpha_in, beta_in, p["nii"],
+            variant, probe)
+        prev[d] = dict(alpha_end=a_end, beta_start=b_start, nii=nii_out,
+                       beta_into=probe["beta_into"] if variant.seg_acq else None)
 
         ext = ext.copy()
         hard = hard.copy()

@@ -32,8 +32,19 @@ def ref_maxstar(a, b, alg):
     return max(a, b) + (0 if alg else TABLE[min(abs(a - b), 9)])
 
 
-def ref_bnd(v):
-    return [0] + [sat(v[s] - v[0], -64, 63) for s in range(1, 8)]
+# study options, spec values by default
+SPEC_OPT = dict(ext=None, damp=None, lo=-64, hi=63, known=-64, acq=0)
+
+
+def ref_bnd(v, opt=SPEC_OPT):
+    out = [0]
+    for s in range(1, 8):
+        d = v[s] - v[0]
+        if opt["damp"]:
+            mult, shift = opt["damp"]
+            d = math.floor((mult * d + 2 ** (shift - 1)) / 2 ** shift)
+        out.append(sat(d, opt["lo"], opt["hi"]))
+    return out
 
 
 def ref_trellis():
@@ -46,7 +57,6 @@ def ref_trellis():
 
 
 NXT, PAR = ref_trellis()
-KNOWN = [0] + [-64] * 7
 
 
 def ref_gamma(s, u, ls, la, lp):
@@ -69,8 +79,8 @@ def ref_beta_step(b, ls, la, lp, alg):
             for s in range(8)]
 
 
-def ref_tail(t):
-    b = list(KNOWN)
+def ref_tail(t, opt=SPEC_OPT):
+    b = [0] + [opt["known"]] * 7
     for mm in (2, 1, 0):
         ls, lp = t[2 * mm], t[2 * mm + 1]
         nb = []
@@ -78,7 +88,7 @@ def ref_tail(t):
             u = ((s >> 1) ^ s) & 1
             nb.append(b[NXT[s][u]] + ref_gamma(s, u, ls, 0, lp))
         b = nb
-    return ref_bnd(b)
+    return ref_bnd(b, dict(opt, damp=None))
 
 
 def ref_windows(start, length):
@@ -90,7 +100,7 @@ def ref_windows(start, length):
     return wins
 
 
-def ref_step_out(a, b, ls, la, lp, alg):
+def ref_step_out(a, b, ls, la, lp, alg, ext=None):
     a = [x - a[0] for x in a]
     b = [x - b[0] for x in b]
     mval = []
@@ -103,12 +113,15 @@ def ref_step_out(a, b, ls, la, lp, alg):
     hard = int(le + ls + la < 0)
     if alg:
         e = sat(math.floor((3 * le + 2) / 4), -63, 63)
+    elif ext:
+        mult, shift = ext
+        e = sat(math.floor((mult * le + 2 ** (shift - 1)) / 2 ** shift), -63, 63)
     else:
         e = sat(le, -63, 63)
     return e, hard
 
 
-def ref_worker(ls, lp, la, alg, a_in, b_in, nii, w):
+def ref_worker(ls, lp, la, alg, a_in, b_in, nii, w, opt=SPEC_OPT):
     """One sub-block; returns e, hard, stored vectors."""
     s0, s1 = (w + 1) // 2, w // 2
     segs = [(0, s0), (s0, s1)]
@@ -121,7 +134,8 @@ def ref_worker(ls, lp, la, alg, a_in, b_in, nii, w):
         for t in range(start, start + length):
             alphas[t] = a
             a = ref_alpha_step(a, ls[t], la[t], lp[t], alg)
-        stored[("aend", seg)] = ref_bnd(a)
+        stored[("aend", seg)] = ref_bnd(a, opt)
+        betas = {}
 
         wins = ref_windows(start, length)
         for wi, (ws, wl) in enumerate(wins):
@@ -131,24 +145,30 @@ def ref_worker(ls, lp, la, alg, a_in, b_in, nii, w):
                 nb = wins[wi + 1][0]
                 b = ref_beta_step(nii.get(nb + 1, [0] * 8),
                                   ls[nb], la[nb], lp[nb], alg)
+            betas[ws + wl] = b
             for t in range(ws + wl - 1, ws - 1, -1):
-                e[t], hard[t] = ref_step_out(alphas[t], b, ls[t], la[t], lp[t], alg)
+                e[t], hard[t] = ref_step_out(alphas[t], b, ls[t], la[t], lp[t],
+                                             alg, opt["ext"])
                 b = ref_beta_step(b, ls[t], la[t], lp[t], alg)
+                betas[t] = b
                 if wi > 0 and t == ws + 1:
-                    stored[("nii", t)] = ref_bnd(b)
+                    stored[("nii", t)] = ref_bnd(b, opt)
             if wi == 0:
-                stored[("bstart", seg)] = ref_bnd(b)
+                stored[("bstart", seg)] = ref_bnd(b, opt)
+        if opt["acq"]:
+            stored[("binto", seg)] = ref_bnd(betas[start + opt["acq"]], opt)
     return e, hard, stored
 
 
-def ref_decode(llrs, k, fill, f1, f2, alg, halves, nw=32):
+def ref_decode(llrs, k, fill, f1, f2, alg, halves, nw=32, opt=SPEC_OPT):
     """Hard decisions of every half-iteration, as lists of K bits."""
     v = [sat(int(x), -31, 31) for x in llrs]
     ls, lp1, lp2 = v[:k], v[k:2 * k], v[2 * k:3 * k]
     for i in range(fill):
         ls[i] = 31
         lp1[i] = 31
-    tails = {1: ref_tail(v[3 * k:3 * k + 6]), 2: ref_tail(v[3 * k + 6:])}
+    tails = {1: ref_tail(v[3 * k:3 * k + 6], opt), 2: ref_tail(v[3 * k + 6:], opt)}
+    known = [0] + [opt["known"]] * 7
     n = 1
     while 2 * n <= min(nw, 32) and k % (2 * n) == 0 and k // (2 * n) >= 32:
         n *= 2
@@ -166,19 +186,32 @@ def ref_decode(llrs, k, fill, f1, f2, alg, halves, nw=32):
         def get(key, p=p):
             return p[key] if p is not None else [0] * 8
 
+        def inputs(i):
+            pos = [i * w + t if d == 1 else pi[i * w + t] for t in range(w)]
+            s_lp = lp1[i * w:(i + 1) * w] if d == 1 else lp2[i * w:(i + 1) * w]
+            return pos, [ls[q] for q in pos], s_lp, [ext[q] for q in pos]
+
+        def acquire(b, i, first):
+            _, s_ls, s_lp, s_la = inputs(i)
+            for t in range(first + opt["acq"] - 1, first - 1, -1):
+                b = ref_beta_step(b, s_ls[t], s_la[t], s_lp[t], alg)
+            return b
+
         cur = {}
         new_ext = list(ext)
+        s0 = (w + 1) // 2
         for i in range(n):
-            pos = [i * w + t if d == 1 else pi[i * w + t] for t in range(w)]
-            s_ls = [ls[q] for q in pos]
-            s_la = [ext[q] for q in pos]
-            s_lp = lp1[i * w:(i + 1) * w] if d == 1 else lp2[i * w:(i + 1) * w]
-            a_in = [KNOWN if i == 0 else get((i - 1, "aend", 1)), get((i, "aend", 0))]
+            pos, s_ls, s_lp, s_la = inputs(i)
+            a_in = [known if i == 0 else get((i - 1, "aend", 1)), get((i, "aend", 0))]
             b_in = [get((i, "bstart", 1)),
                     get((i + 1, "bstart", 0)) if i < n - 1 else tails[d]]
+            if opt["acq"]:
+                b_in[0] = acquire(get((i, "binto", 1)), i, s0)
+                if i < n - 1:
+                    b_in[1] = acquire(get((i + 1, "binto", 0)), i + 1, 0)
             nii = {key[2]: val for key, val in (p or {}).items()
                    if key[0] == i and key[1] == "nii"}
-            e, hd, stored = ref_worker(s_ls, s_lp, s_la, alg, a_in, b_in, nii, w)
+            e, hd, stored = ref_worker(s_ls, s_lp, s_la, alg, a_in, b_in, nii, w, opt)
             for t in range(w):
                 new_ext[pos[t]] = e[t]
                 hard_all[pos[t]] = hd[t]
@@ -377,6 +410,67 @@ def test_model_matches_scalar_reference(k, nw, alg, fill):
     for h, hard in m.iterate(np.array(job.llrs)[None], k, fill, job.f1, job.f2,
                              alg, halves, nw):
         assert hard[0].astype(int).tolist() == hards_ref[h - 1], "half %d" % h
+
+
+# study options: extrinsic scale, boundary range and known state, and
+# acquisition at segment ends, including L beyond a short first window
+VARIANT_CASES = [
+    # K, nw, alg, variant
+    (40, 32, 0, m.Variant(ext_mult=15, ext_shift=4)),
+    (264, 32, 1, m.Variant(ext_mult=7, ext_shift=3)),
+    (264, 32, 0, m.Variant(bnd_min=-128, bnd_max=127, known=-128)),
+    (200, 32, 0, m.Variant(bnd_mult=3, bnd_shift=2)),
+    (40, 32, 0, m.Variant(seg_acq=6)),
+    (64, 32, 0, m.Variant(seg_acq=4)),
+    (264, 32, 1, m.Variant(seg_acq=1)),
+    (1032, 32, 0, m.Variant(seg_acq=6)),
+    (528, 2, 0, m.Variant(seg_acq=16)),
+]
+
+
+def ref_opt(v):
+    return dict(ext=(v.ext_mult, v.ext_shift) if v.ext_shift else None,
+                damp=(v.bnd_mult, v.bnd_shift) if v.bnd_shift else None,
+                lo=v.bnd_min, hi=v.bnd_max, known=v.known, acq=v.seg_acq)
+
+
+@pytest.mark.parametrize("k,nw,alg,variant", VARIANT_CASES)
+def test_variant_matches_scalar_reference(k, nw, alg, variant):
+    rng = np.random.default_rng(k + nw + alg)
+    job = make_job(rng, k, 0.0, alg=alg)
+    halves = 6
+    hards_ref = ref_decode(job.llrs, k, 0, job.f1, job.f2, alg, halves, nw,
+                           ref_opt(variant))
+    probe = {}
+    for h, hard in m.iterate(np.array(job.llrs)[None], k, 0, job.f1, job.f2,
+                             alg, halves, nw, variant, probe):
+        assert hard[0].astype(int).tolist() == hards_ref[h - 1], "half %d" % h
+    assert 0 < probe["spread"] <= 511
+
+
+def test_spec_variant_is_default():
+    rng = np.random.default_rng(5)
+    job = make_job(rng, 264, 0.0)
+    plain = [h.copy() for _, h in m.iterate(np.array(job.llrs)[None], 264, 0,
+                                            job.f1, job.f2, 0, 6)]
+    spec = [h.copy() for _, h in m.iterate(np.array(job.llrs)[None], 264, 0,
+                                           job.f1, job.f2, 0, 6,
+                                           variant=m.Variant())]
+    assert all(np.array_equal(a, b) for a, b in zip(plain, spec))
+
+
+def test_variant_hand_cases():
+    le = np.array([-80, -9, -8, -1, 0, 1, 8, 9, 80])
+    assert (m.extrinsic(le, 0, m.Variant(ext_mult=15, ext_shift=4)).tolist()
+            == [-63, -8, -7, -1, 0, 1, 8, 8, 63])
+    assert (m.extrinsic(le, 0, m.Variant(ext_mult=7, ext_shift=3)).tolist()
+            == [-63, -8, -7, -1, 0, 1, 7, 8, 63])
+    v = [100, 0, 300, 100, 37, 164, 163, 36]
+    assert m.handed(v, m.SPEC).tolist() == m.boundary(v).tolist()
+    assert (m.handed(v, m.Variant(bnd_min=-128, bnd_max=127)).tolist()
+            == [0, -100, 127, 0, -63, 64, 63, -64])
+    assert (m.handed(v, m.Variant(bnd_mult=3, bnd_shift=2)).tolist()
+            == [0, -64, 63, 0, -47, 48, 47, -48])
 
 
 def test_model_matches_reference_on_saturating_input():
