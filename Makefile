@@ -13,7 +13,10 @@ MACRO_MODELS := $(shell cat $(MACRO_F))
 CHECKER_F    := dv/checkers/checkers.f
 TB_F         := dv/tb/tb.f
 
+.DEFAULT_GOAL := ci
+
 include tools/tools.mk
+include tools/synth.mk
 
 .PHONY: ci lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv clean
 
