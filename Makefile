@@ -54,7 +54,7 @@ test-units:
 test-top:
 	$(PYTHON) dv/run_tests.py --list dv/tests/tests.txt --build $(BUILD)/top \
 	  --top tb --files $(SIM_TOP_FILES) --skip halfiter_sweep \
-	  --jobs $(JOBS) --sim '$(SIM_TEMPLATE)'
+	  --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' --random '$(call SIM_RANDOM,{seed})'
 
 sweep:
 	$(PYTHON) dv/run_tests.py --list dv/tests/tests.txt --build $(BUILD)/top \

@@ -78,7 +78,10 @@ def run_one(test, args):
                      for path in test['files'].split(','))
     command = args.sim.format(top=test['top'], seed=test['seed'], folder=folder,
                               name=test['name'], files=files)
-    command += ' ' + ' '.join(word.format(folder=folder, seed=test['seed'], nw=args.nw)
+    # RANDOM_STATE asks for a random initial state of the design
+    random_state = getattr(args, 'random', '') or ''
+    command += ' ' + ' '.join(random_state.format(seed=test['seed']) if word == 'RANDOM_STATE'
+                              else word.format(folder=folder, seed=test['seed'], nw=args.nw)
                               for word in test['plusargs'])
     try:
         result = subprocess.run(shlex.split(command), cwd=ROOT, capture_output=True,
@@ -124,6 +127,7 @@ def main():
     parser.add_argument('--only', nargs='*', default=[])
     parser.add_argument('--skip', nargs='*', default=[])
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
+    parser.add_argument('--random', default='', help='options for a random initial state, with {seed}')
     parser.add_argument('--timeout', type=int, default=1800)
     args = parser.parse_args()
 

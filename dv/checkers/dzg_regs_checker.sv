@@ -28,7 +28,10 @@ module dzg_regs_checker (
   // Reset
   // ===========================================================================
 
-  always @(posedge clk) begin
+  // Sampled at the falling edge, which sees the values of the next rising edge.
+  // A flop whose reset is already low at time zero gets no reset edge in
+  // simulation and is cleared only at the first rising edge.
+  always @(negedge clk) begin
     if (!hard_rst_n) begin
       a_no_ready_in_reset :
       assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&

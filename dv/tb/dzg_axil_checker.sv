@@ -58,6 +58,11 @@ module dzg_axil_checker (
 
   wire in_reset_window = !aresetn || (since_reset < 2'd2);
 
+  // The reset rule is sampled at the falling edge, which sees the values of
+  // the next rising edge. A flop whose reset is already low at time zero gets
+  // no reset edge in simulation and is cleared only at the first rising edge.
+
+
   // a response may come in the cycle after both its address and data are taken
   wire b_allowed = (b_count < aw_count) && (b_count < w_count);
   wire r_allowed = (r_count < ar_count);
@@ -66,7 +71,7 @@ module dzg_axil_checker (
   // Reset
   // ===========================================================================
 
-  a_reset_quiet : assert property (@(posedge aclk) in_reset_window |-> !(awready || wready || arready || bvalid || rvalid))
+  a_reset_quiet : assert property (@(negedge aclk) in_reset_window |-> !(awready || wready || arready || bvalid || rvalid))
   else dzg_tb_pkg::report_error("axil: ready or response valid high in reset");
 
   a_known : assert property (@(posedge aclk) disable iff (!aresetn)

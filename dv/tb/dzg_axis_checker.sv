@@ -31,13 +31,18 @@ module dzg_axis_checker #(
   end
 
   wire in_reset_window = !aresetn || (since_reset < 2'd2);
+
+  // The reset rule is sampled at the falling edge, which sees the values of
+  // the next rising edge. A flop whose reset is already low at time zero gets
+  // no reset edge in simulation and is cleared only at the first rising edge.
+
   wire dut_handshake   = DUT_IS_MASTER ? tvalid : tready;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  a_reset_quiet : assert property (@(posedge aclk) in_reset_window |-> !dut_handshake)
+  a_reset_quiet : assert property (@(negedge aclk) in_reset_window |-> !dut_handshake)
   else dzg_tb_pkg::report_error($sformatf("%s: %s high in reset", NAME, DUT_IS_MASTER ? "tvalid" : "tready"));
 
   a_known : assert property (@(posedge aclk) disable iff (!aresetn) !$isunknown({tvalid, tready}))

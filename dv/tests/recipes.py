@@ -435,6 +435,25 @@ def input_rate(rng):
             make_job(rng, tag(), 6144, max_iter=1, alg=MAX_LOG, crc_sel=CRC_B)]
 
 
+def accuracy40(rng):
+    # the first blocks of every point of the accuracy study, drawn from its own seeds
+    import accuracy
+    per_point = -(-accuracy.VECTOR_BLOCKS // len(accuracy.POINTS))
+    jobs = []
+    for point, ebn0 in enumerate(accuracy.POINTS):
+        bits, llr = accuracy.blocks(point, ebn0, accuracy.BLOCKS)
+        quantized = lte.quantize(llr, 1.0)
+        for block in range(per_point):
+            if len(jobs) == accuracy.VECTOR_BLOCKS:
+                break
+            jobs.append(dzg_model.Job(
+                tag=(point << 8) | block, k=accuracy.K, fill=0, f1=accuracy.F1,
+                f2=accuracy.F2, max_iter=accuracy.ITERATIONS, alg=LOG_MAP, crc_sel=CRC_B,
+                stop_mode=0, llrs=quantized[block].tolist(),
+                bits=bits[block].astype(int).tolist()))
+    return jobs
+
+
 RECIPES = {
     "k6144_it1": k6144_it1,
     "k6144_it6": k6144_it6,
@@ -461,6 +480,7 @@ RECIPES = {
     "crc_each_poly": crc_each_poly,
     "alt_backpressure": alt_backpressure,
     "input_rate": input_rate,
+    "accuracy40": accuracy40,
 }
 
 NAMES = list(RECIPES)
