@@ -31,14 +31,11 @@ module dzg_regs_checker (
   // Sampled at the falling edge, which sees the values of the next rising edge.
   // A flop whose reset is already low at time zero gets no reset edge in
   // simulation and is cleared only at the first rising edge.
-  always @(negedge clk) begin
-    if (!hard_rst_n) begin
-      a_no_ready_in_reset :
-      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
-              !s_axil_rvalid)
-      else $error("AXI4-Lite ready or valid high during reset");
-    end
-  end
+  a_no_ready_in_reset :
+  assert property (@(negedge clk) !hard_rst_n |->
+                   !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+                   !s_axil_rvalid)
+  else $error("AXI4-Lite ready or valid high during reset");
 
   // ===========================================================================
   // Responses held until accepted
