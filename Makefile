@@ -18,7 +18,7 @@ TB_F         := dv/tb/tb.f
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: ci lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv clean
+.PHONY: ci lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv coverage clean
 
 ci: lint test elab
 
@@ -60,6 +60,13 @@ sweep:
 	$(PYTHON) dv/run_tests.py --list dv/tests/tests.txt --build $(BUILD)/top \
 	  --top tb --files $(SIM_TOP_FILES) --only halfiter_sweep \
 	  --jobs 1 --timeout 7200 --sim '$(SIM_TEMPLATE)'
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+coverage:
+	$(PYTHON) dv/coverage/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 # =============================================================================
 # Mutants
