@@ -69,6 +69,41 @@ coverage:
 	$(PYTHON) dv/coverage/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 # =============================================================================
+# Formal
+# =============================================================================
+
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_SBY   := TMPDIR=/tmp TERM=xterm sby -f -j $(JOBS)
+FORMAL_SVA_F := dv/formal/formal_sva.f
+ADDR_TASKS   := d2_k40 d2_k48 d2_k56 d2_k64
+ORDER_TASKS  := abs_smt abs_smt_order abs_smt_short
+
+.PHONY: formal formal-ci formal-sva formal-addr formal-addr-ci formal-order
+
+formal: formal-sva formal-addr formal-order
+
+# the shortest addressing proof, for the per-landing run
+formal-ci: formal-sva formal-addr-ci
+
+formal-sva:
+	mkdir -p $(FORMAL_BUILD)
+	$(PYTHON) dv/formal/qpp_pairs.py --check
+	$(call SIM_RUN,tb,1,-f $(FORMAL_SVA_F)) > $(FORMAL_BUILD)/sva_sim.log
+	verilator --binary --timing --assert -Wall $(LINT_WAIVERS) --top-module tb \
+	  -Mdir $(FORMAL_BUILD)/vl -o vtb -f $(FORMAL_SVA_F)
+	$(FORMAL_BUILD)/vl/vtb +verilator+seed+1 +verilator+error+limit+100000 > $(FORMAL_BUILD)/sva_vl.log
+	$(FORMAL_BUILD)/vl/vtb +verilator+seed+1 +ADDR_EXHAUSTIVE > $(FORMAL_BUILD)/sva_vl_exhaustive.log
+
+formal-addr:
+	$(FORMAL_SBY) --prefix $(FORMAL_BUILD)/addr dv/formal/addr.sby $(ADDR_TASKS)
+
+formal-addr-ci:
+	$(FORMAL_SBY) --prefix $(FORMAL_BUILD)/addr dv/formal/addr.sby d2_k40
+
+formal-order:
+	$(FORMAL_SBY) --prefix $(FORMAL_BUILD)/order dv/formal/order.sby $(ORDER_TASKS)
+
+# =============================================================================
 # Mutants
 # =============================================================================
 
