@@ -6,54 +6,104 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. Each finding below was shown with a
 failing case, and the plan was changed as stated. The last column names the
 test, assertion or run that covers the case. A test named there that does
-not pass yet is listed among the known issues of the README.
+not pass is listed among the known issues of the README.
 
 1. Findings
 ===========
 
 The following table lists the findings.
 
-==  ======================================  ========  ======================================  ================================
-#   Failing case                            Severity  Fix                                     Covered by
-==  ======================================  ========  ======================================  ================================
-1   K = 40 right after K = 6,144: the first serious   The first half-iteration of a job      tests ``k40_after_6144`` and
-    D1 of the small job reads the big                 forces the a priori to zero and skips  ``k40_first``
-    job's extrinsics as a priori.                     the hard-bit comparison.
-2   K = 40 and K = 264: a short first       serious   No padding. The short window comes     checker ``dzg_tdec_checker``
-    window padded to a full window makes              first and the segments end together.   (half-iteration length), test
-    the half-iteration 92 cycles against                                                     ``hi_sweep``
-    the limit of 88 and 81.
-3   K = 6,136 (N = 8, W = 767): a whole-row serious   Lane groups of at most 8 lanes with    tests ``k6136`` and ``k6128``,
-    write through a wider lane group                  their own write enables. A write       fold assertion in
-    overwrites rows of other folds.                   enables only the groups of its fold.   ``dzg_xbar_checker``
-4   Soft reset in mid output packet drops   serious   An in-packet bit per port survives     planned: soft reset tests
-    tvalid without tlast, and in mid input            soft reset. Ingress discards through
-    packet makes ingress parse LLRs as a              the next tlast. Egress holds its beat
-    header.                                           and closes the packet as aborted.
-5   A polynomial write while jobs wait      serious   The selected polynomial is copied      planned: polynomial change test
-    changes the verdict of jobs already               into the job descriptor at header
-    accepted.                                         acceptance.
-6   K = 2,048: segment 0's last window      serious   Segment-boundary values keep a         tests ``k1024``, ``k2048``,
-    reads its end beta in the slot in                 previous and a current copy per        ``k6144_*`` against the model
-    which segment 1 rewrites it, so the               decoder, swapped at the end of the
-    result depends on pipeline depth.                 decoder's half-iteration.
-7   Reverse reading with 8-step windows     serious   Forward read stream, 16-step windows   checker ``dzg_tdec_checker``,
-    per segment drops the required 32-step            per segment, one acquisition step      LIFO assertions in
-    window.                                           from NII, backward pass one window     ``dzg_siso_checker``
-                                                      behind, writes in reverse window
-                                                      order (W + 46 to W + 47 cycles).
-8   The forward pass could start late and   minor     Superseded by 7, the forward pass      LIFO assertions in
-    overrun the input buffer.                         runs at a fixed offset.                ``dzg_siso_checker``
-9   K = 6,136 (S0 = 384, S1 = 383): shifting minor   The combined remainder shifts segment  planned: CRC early-stop tests at
-    segment 0's remainder by its own                  0 by S1.                               K = 6,136 and another odd W
-    length gives a wrong CRC.
-10  Ingress with 8-row words takes one      serious   16-row words of 96 bits, one write     ingress unit test (rate),
-    beat every two cycles.                            per cycle.                             throughput test
-11  LLR and NII lanes below 4,096 bits      serious   The RAM wrappers instantiate platform  planned: synthesis report check
-    would be built as flops.                          macros explicitly.
-12  K = 1,088 with CRC early stop: the      serious   Not built yet. The rule is that no     planned: CRC early stop at
-    first window is 1 step, so D2's first             worker stalls and a D1 that passes     K = 1,088
-    hard bits are due about 15 cycles into            the CRC is output unchanged.
-    D2, before a one-worker-per-cycle CRC
-    combine finishes.
-==  ======================================  ========  ======================================  ================================
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - K = 40 right after K = 6,144: the first D1 of the small job reads the
+       big job's extrinsics as a priori.
+     - serious
+     - The first half-iteration of a job forces the a priori to zero and skips
+       the hard-bit comparison.
+     - tests ``k40_after_6144`` and ``k40_first``
+   * - 2
+     - K = 40 and K = 264: a short first window padded to a full window makes
+       the half-iteration 92 cycles against the limit of 88 and 81.
+     - serious
+     - No padding. The short window comes first and the segments end
+       together.
+     - ``dzg_tdec_checker`` in every test, ``halfiter_sweep``
+   * - 3
+     - K = 6,136 (N = 8, W = 767): a whole-row write through a lane group
+       wider than 8 lanes overwrites the rows of other folds.
+     - serious
+     - Lane groups of at most 8 lanes with their own write enables. A write
+       enables only the groups of its fold.
+     - test ``workers`` (K = 6,128 and 6,136), fold assertions in
+       ``dzg_xbar_checker`` and ``dzg_qpp_checker``
+   * - 4
+     - Soft reset in mid output packet drops tvalid without tlast, and in mid
+       input packet makes ingress parse LLRs as a header.
+     - serious
+     - An in-packet bit per port survives soft reset. Ingress discards
+       through the next tlast. Egress holds its beat and closes the packet
+       with an aborted status beat.
+     - tests ``soft_reset_alone`` and ``soft_reset_traffic``
+   * - 5
+     - A polynomial write while jobs wait changes the verdict of jobs
+       already accepted.
+     - serious
+     - The selected polynomial is copied into the job descriptor when the
+       header is accepted.
+     - test ``crc_poly``
+   * - 6
+     - K = 2,048: segment 0's last window reads its end beta in the slot in
+       which segment 1 rewrites it, so the result depends on pipeline depth.
+     - serious
+     - Boundary values are taken from the previous iteration. As built, all
+       start values of a segment are loaded on its first step, before any is
+       rewritten, which needs one stored copy per decoder.
+     - tests ``iterations`` (K = 1,024, 2,048, 6,144), ``workers``, SISO
+       unit tests against the model
+   * - 7
+     - Reverse reading with 8-step windows per segment drops the required
+       32-step window.
+     - serious
+     - Forward read stream, 16-step windows per segment, one acquisition step
+       from NII, backward pass one window behind, writes in reverse window
+       order (W + 46 to W + 47 cycles).
+     - ``dzg_tdec_checker``, ``halfiter_sweep``, LIFO assertions in
+       ``dzg_siso_checker``
+   * - 8
+     - The forward pass could start late and overrun the input buffer.
+     - minor
+     - Superseded by 7. The forward pass runs at a fixed offset.
+     - LIFO assertions in ``dzg_siso_checker``
+   * - 9
+     - K = 6,136 (S0 = 384, S1 = 383): shifting segment 0's remainder by its
+       own length gives a wrong CRC.
+     - minor
+     - The combined remainder shifts segment 0 by S1.
+     - test ``crc_odd_w`` (K = 6,136, 1,048 and 4,088)
+   * - 10
+     - Ingress packing 8-row words takes one beat every two cycles.
+     - serious
+     - 16-row words of 96 bits, one write per cycle.
+     - tests ``input_rate`` and ``throughput``
+   * - 11
+     - LLR and NII lanes below 4,096 bits would be built as flops.
+     - serious
+     - The RAM wrappers instantiate platform macros explicitly.
+     - ``make synth`` report check
+   * - 12
+     - K = 1,088 with CRC early stop: the first window has one step, so D2's
+       first hard bits are due about 15 cycles into D2, before a combine of
+       one worker per cycle has finished.
+     - serious
+     - No worker stalls. Hard-bit writes pass a fixed delay queue longer
+       than the verdict latency, and the queued D2 writes are dropped on a
+       pass.
+     - test ``crc_k1088``

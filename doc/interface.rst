@@ -1,6 +1,6 @@
-=====================================
+======================================
 Dziggetai-TDEC interface specification
-=====================================
+======================================
 
 Dziggetai-TDEC (``dzg_tdec``) decodes LTE turbo code blocks of K = 40 to
 6,144 bits. A job enters on a 128-bit AXI4-Stream port as one header beat
@@ -262,11 +262,11 @@ All metrics are integers in units of 0.25.
 4.6 The max* operator
 ---------------------
 
-For Log-MAP, max*(a, b) = max(a, b) + T(|a - b|), with the correction table
-below. For max-log-MAP, T is zero everywhere.
+For Log-MAP, max*(a, b) = max(a, b) + T(d) with d = abs(a - b), and the
+correction table below. For max-log-MAP, T is zero everywhere.
 
 =============  ===  ===  ===  ===  ===  ===  ===  ===  ===  ======
-abs(a - b)     0    1    2    3    4    5    6    7    8    9 up
+d              0    1    2    3    4    5    6    7    8    9 up
 =============  ===  ===  ===  ===  ===  ===  ===  ===  ===  ======
 T              3    2    2    2    1    1    1    1    1    0
 =============  ===  ===  ===  ===  ===  ===  ===  ===  ===  ======
