@@ -4,7 +4,9 @@
 
 module dzg_iterctl
   import dzg_pkg::*;
-(
+#(
+    parameter int HB_LATENCY = 34
+) (
     input  logic                clk,
     input  logic                rst_n,
     input  logic                ingress_iterctl_desc_valid,
@@ -26,10 +28,17 @@ module dzg_iterctl
     output step_t               sched_all_step,
     output wstep_t              sched_qpp_wstep,
     input  logic    [   NW-1:0] siso_iterctl_hard_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    [   NW-1:0] siso_iterctl_hard,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [   NW-1:0] siso_iterctl_agree,
+    output logic                iterctl_crc_setup,
+    output logic    [CRC_W-1:0] iterctl_crc_poly,
+    output geom_t               iterctl_crc_geom,
+    output logic                iterctl_crc_check,
+    input  logic                crc_iterctl_verdict,
+    input  logic                crc_iterctl_pass,
+    output logic                iterctl_hbdelay_wr_half,
+    output logic                iterctl_hbdelay_wr_d2,
+    output logic                iterctl_hbdelay_drop,
+    output logic                iterctl_hbdelay_drop_half,
     input  logic                egress_iterctl_hb_free,
     input  logic                egress_iterctl_hb_half,
     output logic                iterctl_egress_hb_claim,
@@ -119,12 +128,15 @@ module dzg_iterctl
   logic                    sched_cancel;
 
   logic                    next_ok;
+  logic                    done_pending;
+  logic                    done_fire;
 
   always_comb begin
     next_ok    = (state == JOB_IDLE) && next_geom_valid;
-    // a rejected job also holds a hard-bit half until its status beat leaves,
-    // which keeps it behind the job ahead of it in egress
-    error_done = next_ok && (next_desc.err != ERR_NONE) && egress_iterctl_hb_free;
+    // A rejected job also holds a hard-bit half until its status beat leaves,
+    // which keeps it behind the job ahead of it in egress. It waits for the
+    // delayed done of that job, so that the two reach egress in order.
+    error_done = next_ok && (next_desc.err != ERR_NONE) && egress_iterctl_hb_free && !done_pending;
     job_start  = next_ok && (next_desc.err == ERR_NONE) && egress_iterctl_hb_free;
     next_take  = error_done || job_start;
     job_done   = (state == JOB_FINISH) && sched_landed;
@@ -256,6 +268,36 @@ module dzg_iterctl
   // controls, so none of its writes can reach the memories.
   assign sched_cancel = (state == JOB_RUN || state == JOB_FINISH) && sched_last_out && agree_stop;
 
+  // ===========================================================================
+  // Early stop by CRC
+  // ===========================================================================
+
+  logic              crc_stop;
+  logic [HALF_W-1:0] hi_crc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iterctl_crc_setup <= 1'b0;
+      iterctl_crc_check <= 1'b0;
+    end else begin
+      iterctl_crc_setup <= job_start && next_desc.stop_mode[0];
+      iterctl_crc_check <= job_desc.stop_mode[0] && hi_running[0]
+                           && ((state == JOB_RUN) || (state == JOB_FINISH));
+    end
+  end
+
+  assign iterctl_crc_poly = job_desc.crc_poly;
+  assign iterctl_crc_geom = job_geom;
+
+  // The verdict on D1 h comes during D2 h + 1, or before its launch when that
+  // waits for the QPP setup. D1 h + 2 is announced only near the end of D2
+  // h + 1, well after the verdict.
+  always_comb begin
+    hi_crc = hi_running[0] ? hi_running : hi_running - 1'b1;
+    crc_stop = crc_iterctl_verdict && crc_iterctl_pass && job_desc.stop_mode[0] && !stop_hit
+               && ((state == JOB_RUN) || (state == JOB_FINISH));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_hit <= 1'b0;
@@ -263,9 +305,43 @@ module dzg_iterctl
     end else if (job_start) begin
       stop_hit <= 1'b0;
       hi_stop  <= '0;
+    end else if (crc_stop) begin
+      stop_hit <= 1'b1;
+      hi_stop  <= hi_crc;
     end else if (sched_cancel && !stop_hit) begin
       stop_hit <= 1'b1;
       hi_stop  <= hi_running;
+    end
+  end
+
+  // ===========================================================================
+  // Hard-bit write tags and the drop of the D2 after a CRC pass
+  // ===========================================================================
+
+  // hi_running changes two cycles after the last write of a half-iteration
+  // and long before the first write of the next one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iterctl_hbdelay_wr_d2 <= 1'b0;
+    end else begin
+      iterctl_hbdelay_wr_d2 <= !hi_running[0];
+    end
+  end
+
+  assign iterctl_hbdelay_wr_half = job_hb_half;
+
+  // The D2 that follows a passing D1 runs to its end, so that none of its
+  // extrinsic writes lands during the next job, and its hard bits are dropped
+  // at the queue exit until the job's done has left.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iterctl_hbdelay_drop      <= 1'b0;
+      iterctl_hbdelay_drop_half <= 1'b0;
+    end else if (crc_stop) begin
+      iterctl_hbdelay_drop      <= 1'b1;
+      iterctl_hbdelay_drop_half <= job_hb_half;
+    end else if (done_fire) begin
+      iterctl_hbdelay_drop <= 1'b0;
     end
   end
 
@@ -313,6 +389,28 @@ module dzg_iterctl
   // Job end
   // ===========================================================================
 
+  // The done of a decoded job waits until its last hard-bit write has left
+  // the delay queue. The next job can start meanwhile.
+  localparam int DONE_W = $clog2(HB_LATENCY + 1);
+
+  logic [DONE_W-1:0] done_count;
+
+  assign done_fire = done_pending && (done_count == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_pending <= 1'b0;
+      done_count   <= '0;
+    end else if (job_done) begin
+      done_pending <= 1'b1;
+      done_count   <= DONE_W'(HB_LATENCY - 1);
+    end else if (done_fire) begin
+      done_pending <= 1'b0;
+    end else if (done_pending) begin
+      done_count <= done_count - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iterctl_egress_done         <= 1'b0;
@@ -320,8 +418,8 @@ module dzg_iterctl
       iterctl_llrbuf_release      <= 1'b0;
       iterctl_llrbuf_release_half <= 1'b0;
     end else begin
-      iterctl_egress_done    <= error_done || job_done;
-      iterctl_llrbuf_release <= error_done || job_done;
+      iterctl_egress_done    <= error_done || done_fire;
+      iterctl_llrbuf_release <= error_done || done_fire;
       if (error_done) begin
         iterctl_egress_job.tag      <= next_desc.tag;
         iterctl_egress_job.k        <= next_desc.k;
@@ -346,6 +444,6 @@ module dzg_iterctl
     end
   end
 
-  assign iterctl_regs_busy = (state != JOB_IDLE) || next_valid;
+  assign iterctl_regs_busy = (state != JOB_IDLE) || next_valid || done_pending;
 
 endmodule

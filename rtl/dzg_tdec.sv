@@ -40,6 +40,9 @@ module dzg_tdec
   output logic [1:0]   s_axil_rresp
 );
 
+  // hard-bit writes wait in the delay queue for the in-loop CRC verdict
+  localparam int HB_LATENCY = 34;
+
   // ===========================================================================
   // Resets
   // ===========================================================================
@@ -115,6 +118,24 @@ module dzg_tdec
   logic                                iterctl_egress_hb_claim;
   logic                                iterctl_egress_done;
   done_t                               iterctl_egress_job;
+
+  // in-loop CRC and hard-bit delay
+  logic                                iterctl_crc_setup;
+  logic [CRC_W-1:0]                    iterctl_crc_poly;
+  geom_t                               iterctl_crc_geom;
+  logic                                iterctl_crc_check;
+  logic                                crc_iterctl_verdict;
+  logic                                crc_iterctl_pass;
+  logic                                iterctl_hbdelay_wr_half;
+  logic                                iterctl_hbdelay_wr_d2;
+  logic                                iterctl_hbdelay_drop;
+  logic                                iterctl_hbdelay_drop_half;
+  logic                                hbdelay_egress_wr_valid;
+  logic [GROUPS-1:0]                   hbdelay_egress_wr_group_en;
+  logic [ROW_W-1:0]                    hbdelay_egress_wr_row;
+  ext_word_t [NW-1:0]                  hbdelay_egress_wr_data;
+  logic                                hbdelay_egress_wr_half;
+  hi_cfg_t                             hbdelay_egress_hi_cfg;
 
   // datapath
   logic [NW-1:0][LLR_W-1:0]            llrbuf_siso_sys;
@@ -236,7 +257,9 @@ module dzg_tdec
   // Sequencing and addressing
   // ===========================================================================
 
-  dzg_iterctl u_iterctl (
+  dzg_iterctl #(
+    .HB_LATENCY(HB_LATENCY)
+  ) u_iterctl (
     .clk                        (aclk),
     .rst_n                      (rst_n),
     .ingress_iterctl_desc_valid (ingress_iterctl_desc_valid),
@@ -258,8 +281,17 @@ module dzg_tdec
     .sched_all_step             (sched_all_step),
     .sched_qpp_wstep            (sched_qpp_wstep),
     .siso_iterctl_hard_valid    (siso_iterctl_hard_valid),
-    .siso_iterctl_hard          (siso_iterctl_hard),
     .siso_iterctl_agree         (siso_iterctl_agree),
+    .iterctl_crc_setup          (iterctl_crc_setup),
+    .iterctl_crc_poly           (iterctl_crc_poly),
+    .iterctl_crc_geom           (iterctl_crc_geom),
+    .iterctl_crc_check          (iterctl_crc_check),
+    .crc_iterctl_verdict        (crc_iterctl_verdict),
+    .crc_iterctl_pass           (crc_iterctl_pass),
+    .iterctl_hbdelay_wr_half    (iterctl_hbdelay_wr_half),
+    .iterctl_hbdelay_wr_d2      (iterctl_hbdelay_wr_d2),
+    .iterctl_hbdelay_drop       (iterctl_hbdelay_drop),
+    .iterctl_hbdelay_drop_half  (iterctl_hbdelay_drop_half),
     .egress_iterctl_hb_free     (egress_iterctl_hb_free),
     .egress_iterctl_hb_half     (egress_iterctl_hb_half),
     .iterctl_egress_hb_claim    (iterctl_egress_hb_claim),
@@ -371,6 +403,51 @@ module dzg_tdec
   end
 
   // ===========================================================================
+  // In-loop CRC and hard-bit delay
+  // ===========================================================================
+
+  dzg_crc_loop u_crc_loop (
+    .clk                (aclk),
+    .rst_n              (rst_n),
+    .iterctl_crc_setup  (iterctl_crc_setup),
+    .iterctl_crc_poly   (iterctl_crc_poly),
+    .iterctl_crc_geom   (iterctl_crc_geom),
+    .iterctl_crc_check  (iterctl_crc_check),
+    .sched_crc_wstep    (sched_qpp_wstep),
+    .siso_crc_hard_valid(siso_iterctl_hard_valid),
+    .siso_crc_hard      (siso_iterctl_hard),
+    .crc_iterctl_verdict(crc_iterctl_verdict),
+    .crc_iterctl_pass   (crc_iterctl_pass)
+  );
+
+  dzg_hb_delay #(
+    .LATENCY(HB_LATENCY)
+  ) u_hb_delay (
+    .clk                       (aclk),
+    .rst_n                     (rst_n),
+    .xbar_hbdelay_wr_valid     (xbar_extmem_wr_valid),
+    .xbar_hbdelay_wr_group_en  (xbar_extmem_wr_group_en),
+    .xbar_hbdelay_wr_row       (xbar_extmem_wr_row),
+    .xbar_hbdelay_wr_data      (xbar_extmem_wr_data),
+    .iterctl_hbdelay_wr_half   (iterctl_hbdelay_wr_half),
+    .iterctl_hbdelay_wr_d2     (iterctl_hbdelay_wr_d2),
+    .iterctl_hbdelay_drop      (iterctl_hbdelay_drop),
+    .iterctl_hbdelay_drop_half (iterctl_hbdelay_drop_half),
+    .hbdelay_egress_wr_valid   (hbdelay_egress_wr_valid),
+    .hbdelay_egress_wr_group_en(hbdelay_egress_wr_group_en),
+    .hbdelay_egress_wr_row     (hbdelay_egress_wr_row),
+    .hbdelay_egress_wr_data    (hbdelay_egress_wr_data),
+    .hbdelay_egress_wr_half    (hbdelay_egress_wr_half)
+  );
+
+  // Egress takes the hard-bit half from the configuration, so the delayed
+  // half replaces it there
+  always_comb begin
+    hbdelay_egress_hi_cfg         = iterctl_all_hi_cfg;
+    hbdelay_egress_hi_cfg.hb_half = hbdelay_egress_wr_half;
+  end
+
+  // ===========================================================================
   // Output side
   // ===========================================================================
 
@@ -383,11 +460,11 @@ module dzg_tdec
     .m_axis_tdata           (m_axis_tdata),
     .m_axis_tlast           (m_axis_tlast),
     .m_axis_tuser           (m_axis_tuser),
-    .xbar_extmem_wr_valid   (xbar_extmem_wr_valid),
-    .xbar_extmem_wr_group_en(xbar_extmem_wr_group_en),
-    .xbar_extmem_wr_row     (xbar_extmem_wr_row),
-    .xbar_extmem_wr_data    (xbar_extmem_wr_data),
-    .iterctl_all_hi_cfg     (iterctl_all_hi_cfg),
+    .xbar_extmem_wr_valid   (hbdelay_egress_wr_valid),
+    .xbar_extmem_wr_group_en(hbdelay_egress_wr_group_en),
+    .xbar_extmem_wr_row     (hbdelay_egress_wr_row),
+    .xbar_extmem_wr_data    (hbdelay_egress_wr_data),
+    .iterctl_all_hi_cfg     (hbdelay_egress_hi_cfg),
     .egress_iterctl_hb_free (egress_iterctl_hb_free),
     .egress_iterctl_hb_half (egress_iterctl_hb_half),
     .iterctl_egress_hb_claim(iterctl_egress_hb_claim),

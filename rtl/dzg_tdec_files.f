@@ -8,6 +8,7 @@ rtl/dzg_ingress.sv
 rtl/dzg_llrbuf.sv
 rtl/dzg_sched.sv
 rtl/dzg_iterctl.sv
+rtl/dzg_crc_loop.sv
 rtl/dzg_qpp_setup.sv
 rtl/dzg_qpp_head.sv
 rtl/dzg_qpp_lanes.sv
@@ -23,5 +24,6 @@ rtl/dzg_siso_llr.sv
 rtl/dzg_siso.sv
 rtl/dzg_egress_crc.sv
 rtl/dzg_egress_out.sv
+rtl/dzg_hb_delay.sv
 rtl/dzg_egress.sv
 rtl/dzg_tdec.sv

@@ -7,3 +7,5 @@ dv/checkers/dzg_qpp_checker.sv
 dv/checkers/dzg_regs_checker.sv
 dv/checkers/dzg_siso_checker.sv
 dv/checkers/dzg_xbar_checker.sv
+dv/checkers/dzg_crc_loop_checker.sv
+dv/checkers/dzg_hb_delay_checker.sv

@@ -4,28 +4,42 @@
 
 module dzg_iterctl_checker
   import dzg_pkg::*;
-(
-    input logic    clk,
-    input logic    rst_n,
-    input logic    ingress_iterctl_desc_valid,
-    input logic    iterctl_ingress_desc_ready,
-    input desc_t   ingress_iterctl_desc,
-    input logic    iterctl_llrbuf_release,
-    input logic    iterctl_qpp_setup,
-    input logic    qpp_iterctl_ready,
-    input logic    iterctl_tail_start,
-    input logic    iterctl_all_hi_pre,
-    input hi_cfg_t iterctl_all_hi_cfg,
+#(
+    parameter int HB_LATENCY = 34
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 ingress_iterctl_desc_valid,
+    input logic                 iterctl_ingress_desc_ready,
+    input desc_t                ingress_iterctl_desc,
+    input logic                 iterctl_llrbuf_release,
+    input logic                 iterctl_qpp_setup,
+    input logic                 qpp_iterctl_ready,
+    input logic                 iterctl_tail_start,
+    input logic                 iterctl_all_hi_pre,
+    input hi_cfg_t              iterctl_all_hi_cfg,
     /* verilator lint_off UNUSEDSIGNAL */
-    input step_t   sched_all_step,
-    input wstep_t  sched_qpp_wstep,
+    input step_t                sched_all_step,
+    input wstep_t               sched_qpp_wstep,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    egress_iterctl_hb_free,
-    input logic    iterctl_egress_hb_claim,
-    input logic    iterctl_egress_done,
+    input logic                 egress_iterctl_hb_free,
+    input logic                 iterctl_egress_hb_claim,
+    input logic                 iterctl_egress_done,
     /* verilator lint_off UNUSEDSIGNAL */
-    input done_t   iterctl_egress_job
+    input done_t                iterctl_egress_job,
     /* verilator lint_on UNUSEDSIGNAL */
+    // early stop and hard-bit delay
+    input logic    [    NW-1:0] siso_iterctl_hard_valid,
+    input logic                 crc_iterctl_verdict,
+    input logic                 crc_stop,
+    input logic    [HALF_W-1:0] hi_crc,
+    input logic    [HALF_W-1:0] hi_announced,
+    input logic                 job_done,
+    input logic                 error_done,
+    input logic                 done_pending,
+    input logic                 iterctl_hbdelay_wr_half,
+    input logic                 iterctl_hbdelay_wr_d2,
+    input logic                 iterctl_hbdelay_drop
 );
 
   // Assertions start one cycle after reset release so that they never sample
@@ -173,9 +187,29 @@ module dzg_iterctl_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     !(iterctl_all_hi_pre && iterctl_all_hi_cfg.first_of_job) || (since_wstep >= LAND_LAT));
 
+  logic job_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_done_q <= 1'b0;
+    else job_done_q <= job_done;
+  end
+
   a_done_after_landing :
+  assert property (@(posedge clk) disable iff (!checks_on) !job_done_q || (since_wstep >= LAND_LAT));
+
+  // the done of a decoded job leaves after its writes have left the delay queue
+  int since_job_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_job_done <= -1;
+    else if (job_done) since_job_done <= 0;
+    else if (since_job_done >= 0) since_job_done <= since_job_done + 1;
+  end
+
+  a_done_after_queue :
   assert property (@(posedge clk) disable iff (!checks_on)
-    !(iterctl_egress_done && (iterctl_egress_job.err == ERR_NONE)) || (since_wstep >= LAND_LAT));
+    !(iterctl_egress_done && (iterctl_egress_job.err == ERR_NONE))
+    || (since_job_done == HB_LATENCY));
 
   // ===========================================================================
   // Handshakes
@@ -205,6 +239,68 @@ module dzg_iterctl_checker
     !iterctl_egress_done
     || ((iterctl_egress_job.err == ERR_NONE) == (iterctl_egress_job.halves != '0)));
 
+  // ===========================================================================
+  // Early stop by CRC and the hard-bit delay
+  // ===========================================================================
+
+  // the verdict on D1 h comes before D1 h + 2 is announced
+  a_crc_verdict_in_time :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !crc_stop || (hi_announced <= hi_crc + HALF_W'(1)));
+
+  a_crc_stop_on_verdict :
+  assert property (@(posedge clk) disable iff (!checks_on) !crc_stop || crc_iterctl_verdict);
+
+  // A write tag changes only while no hard decision is on its way to the
+  // crossbar, so every write carries the tag of its own half-iteration
+  logic       tag_d2_q;
+  logic       tag_half_q;
+  logic [1:0] hard_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_d2_q   <= 1'b0;
+      tag_half_q <= 1'b0;
+      hard_q     <= '0;
+    end else begin
+      tag_d2_q   <= iterctl_hbdelay_wr_d2;
+      tag_half_q <= iterctl_hbdelay_wr_half;
+      hard_q     <= {hard_q[0], |siso_iterctl_hard_valid};
+    end
+  end
+
+  a_tag_quiet :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !((iterctl_hbdelay_wr_d2 != tag_d2_q) || (iterctl_hbdelay_wr_half != tag_half_q))
+    || !(|siso_iterctl_hard_valid || (|hard_q)));
+
+  a_one_done_pending :
+  assert property (@(posedge clk) disable iff (!checks_on) !(job_done && done_pending));
+
+  a_error_after_pending :
+  assert property (@(posedge clk) disable iff (!checks_on) !(error_done && done_pending));
+
+  logic drop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drop_q <= 1'b0;
+    else drop_q <= iterctl_hbdelay_drop;
+  end
+
+  logic crc_stop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) crc_stop_q <= 1'b0;
+    else crc_stop_q <= crc_stop;
+  end
+
+  a_drop_after_crc_stop :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(iterctl_hbdelay_drop && !drop_q) || crc_stop_q);
+
+  c_crc_stop :
+  cover property (@(posedge clk) disable iff (!checks_on) crc_stop);
+
 endmodule
 
-bind dzg_iterctl dzg_iterctl_checker u_iterctl_checker (.*);
+bind dzg_iterctl dzg_iterctl_checker #(.HB_LATENCY(HB_LATENCY)) u_iterctl_checker (.*);

@@ -39,6 +39,16 @@ module tb;
   logic                busy;
   lanes_t              rd;
   lanes_t              wr;
+  logic                crc_setup;
+  logic    [CRC_W-1:0] crc_poly;
+  geom_t               crc_geom;
+  logic                crc_check;
+  logic                crc_verdict;
+  logic                crc_pass;
+  logic                hb_wr_half;
+  logic                hb_wr_d2;
+  logic                hb_drop;
+  logic                hb_drop_half;
 
   always #1 clk = !clk;
 
@@ -64,8 +74,17 @@ module tb;
       .sched_all_step             (step),
       .sched_qpp_wstep            (wstep),
       .siso_iterctl_hard_valid    (hard_valid),
-      .siso_iterctl_hard          ('0),
       .siso_iterctl_agree         (agree),
+      .iterctl_crc_setup          (crc_setup),
+      .iterctl_crc_poly           (crc_poly),
+      .iterctl_crc_geom           (crc_geom),
+      .iterctl_crc_check          (crc_check),
+      .crc_iterctl_verdict        (crc_verdict),
+      .crc_iterctl_pass           (crc_pass),
+      .iterctl_hbdelay_wr_half    (hb_wr_half),
+      .iterctl_hbdelay_wr_d2      (hb_wr_d2),
+      .iterctl_hbdelay_drop       (hb_drop),
+      .iterctl_hbdelay_drop_half  (hb_drop_half),
       .egress_iterctl_hb_free     (hb_free),
       .egress_iterctl_hb_half     (hb_half),
       .iterctl_egress_hb_claim    (hb_claim),
@@ -132,8 +151,9 @@ module tb;
         hb_free_at[h] <= 0;
       end
     end
-    if (rst_n && done && done_job.err == ERR_NONE) begin
-      if (!hb_busy[done_job.hb_half]) begin
+    // a rejected job holds a half too, until its status beat leaves
+    if (rst_n && done) begin
+      if (!hb_busy[done_job.hb_half] && !(hb_claim && hb_half == done_job.hb_half)) begin
         $error("done names hard-bit half %0d, which is not claimed", done_job.hb_half);
         errors++;
       end
@@ -171,6 +191,29 @@ module tb;
   end
 
   // ===========================================================================
+  // CRC model: a verdict workers + 4 cycles after each checked D1, passing
+  // from the planned D1 on
+  // ===========================================================================
+
+  int crc_from = 99;
+  int crc_due = -1;
+  bit crc_due_pass = 0;
+  int crc_stops = 0;
+  bit drop_seen[2] = '{0, 0};
+
+  always @(posedge clk) begin
+    if (rst_n && dut.sched_last_out && crc_check) begin
+      crc_due      <= cycle + job_workers + 4;
+      crc_due_pass <= hi_seen >= crc_from;
+    end
+    if (crc_setup) crc_due <= -1;
+    if (rst_n && hb_drop) drop_seen[hb_drop_half] <= 1'b1;
+  end
+
+  assign crc_verdict = rst_n && (cycle == crc_due);
+  assign crc_pass    = crc_verdict && crc_due_pass;
+
+  // ===========================================================================
   // Expected jobs and monitor
   // ===========================================================================
 
@@ -178,6 +221,8 @@ module tb;
     desc_t desc;
     int    halves;
     int    agree_from;
+    int    crc_from;
+    bit    crc_stop;
   } job_t;
 
   job_t expect_q[$];
@@ -195,6 +240,14 @@ module tb;
     return 2 * s0 + 2 * (WIN_LEN - 1) + 1 + IN_LAT + SISO_LAT + XBAR_WR_LAT - QPP_RD_LAT + 1;
   endfunction
 
+  // The done of a job leaves after the hard-bit delay, when the next job may
+  // have started, so the count is taken when the job's last write lands
+  int hi_seen_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.job_done) hi_seen_q.push_back(hi_seen);
+  end
+
   always @(posedge clk) begin
     if (rst_n && hi_pre) begin
       hi_pres++;
@@ -205,6 +258,7 @@ module tb;
         end
         job_first_pre = cycle;
         agree_from    = plan_q[0].agree_from;
+        crc_from      = plan_q[0].crc_from;
         void'(plan_q.pop_front());
       end else if (cycle - last_pre != last_next) begin
         $error("half-iteration announced %0d cycles after the previous one, expected %0d",
@@ -220,7 +274,10 @@ module tb;
         $error("unexpected done, tag %0h", done_job.tag);
         errors++;
       end else begin
+        int started;
         e = expect_q.pop_front();
+        started = -1;
+        if (e.desc.err == ERR_NONE && hi_seen_q.size() != 0) started = hi_seen_q.pop_front();
         if (done_job.tag != e.desc.tag || done_job.k != e.desc.k || done_job.fill != e.desc.fill
             || int'(done_job.halves) != e.halves || done_job.crc_sel != e.desc.crc_sel
             || done_job.crc_poly != e.desc.crc_poly || done_job.err != e.desc.err
@@ -229,14 +286,40 @@ module tb;
                  done_job.tag, done_job.halves, done_job.err, e.desc.tag, e.halves, e.desc.err);
           errors++;
         end
-        if (e.desc.err == ERR_NONE && hi_seen != e.halves) begin
-          $error("tag %0h: %0d half-iterations started, %0d reported", e.desc.tag, hi_seen,
+        // the D2 after a passing D1 still runs, unless the agreement cancelled it
+        if (e.desc.err == ERR_NONE && started != e.halves
+            && !(e.crc_stop && started == e.halves + 1)) begin
+          $error("tag %0h: %0d half-iterations started, %0d reported", e.desc.tag, started,
                  e.halves);
           errors++;
         end
-        if (e.desc.err == ERR_NONE && e.halves < 2 * int'(e.desc.max_iter)) agree_stops++;
+        if (e.crc_stop && started == e.halves + 1) begin
+          if (!drop_seen[done_job.hb_half]) begin
+            $error("tag %0h: CRC stop without a drop of its D2 hard bits", e.desc.tag);
+            errors++;
+          end
+        end
+        drop_seen[done_job.hb_half] = 1'b0;
+        if (e.crc_stop) crc_stops++;
+        else if (e.desc.err == ERR_NONE && e.halves < 2 * int'(e.desc.max_iter)) agree_stops++;
         jobs_done++;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Watchdog: a done at least every 20,000 cycles while jobs are expected
+  // ===========================================================================
+
+  int since_done = 0;
+
+  always @(posedge clk) begin
+    if (done || expect_q.size() == 0) since_done <= 0;
+    else since_done <= since_done + 1;
+    if (since_done == 20000) begin
+      $display("TEST %s FAIL", test_name);
+      $fatal(1, "no done for 20000 cycles: state %0d, done pending %0d, halves busy %b, next %0d",
+             dut.state, dut.done_pending, hb_busy, dut.next_valid);
     end
   end
 
@@ -246,13 +329,25 @@ module tb;
 
   int legal_k[] = '{40, 64, 136, 248, 512, 1024, 2048, 6128, 6136, 6144};
 
-  task automatic send(input desc_t d, input int agree_at);
+  task automatic send(input desc_t d, input int agree_at, input int crc_at = 99);
     job_t j;
+    int   last;
+    last         = 2 * int'(d.max_iter);
     j.desc       = d;
     j.agree_from = agree_at;
-    if (d.err != ERR_NONE) j.halves = 0;
-    else if (d.stop_mode[1] && agree_at <= 2 * int'(d.max_iter)) j.halves = agree_at;
-    else j.halves = 2 * int'(d.max_iter);
+    j.crc_from   = d.stop_mode[0] ? crc_at : 99;
+    j.crc_stop   = 1'b0;
+    if (d.err != ERR_NONE) begin
+      j.halves = 0;
+    end else begin
+      j.halves = last;
+      if (d.stop_mode[1] && agree_at < j.halves) j.halves = agree_at;
+      // the first D1 at or after crc_at passes
+      if (d.stop_mode[0] && crc_at < last && (crc_at | 1) < j.halves) begin
+        j.halves   = crc_at | 1;
+        j.crc_stop = 1'b1;
+      end
+    end
     expect_q.push_back(j);
     if (d.err == ERR_NONE) plan_q.push_back(j);
     // drive and sample at the falling edge, clear of the rising-edge updates
@@ -291,7 +386,7 @@ module tb;
     d.max_iter  = ITER_W'($urandom_range(1, 4));
     d.alg       = alg_e'($urandom_range(0, 1));
     d.crc_sel   = crc_sel_e'($urandom_range(0, 2));
-    d.stop_mode = $urandom_range(0, 1) ? STOP_AGREE : STOP_OFF;
+    d.stop_mode = stop_mode_e'($urandom_range(0, 3));
     d.crc_poly  = CRC_W'($urandom);
     d.err       = ($urandom_range(0, 5) == 0) ? err_e'($urandom_range(1, 11)) : ERR_NONE;
     d.llr_half  = n[0];
@@ -311,7 +406,7 @@ module tb;
     // random jobs, some rejected, some stopped by agreement
     for (int n = 0; n < jobs; n++) begin
       repeat ($urandom_range(0, 50)) @(posedge clk);
-      send(random_desc(n), $urandom_range(2, 9));
+      send(random_desc(n), $urandom_range(2, 9), $urandom_range(1, 9));
     end
     while (expect_q.size() != 0) @(posedge clk);
 
@@ -332,15 +427,15 @@ module tb;
     while (expect_q.size() != 0) @(posedge clk);
     repeat (10) @(posedge clk);
 
-    $display("tb_iterctl: %0d jobs done, %0d agreement stops, %0d announcements", jobs_done,
-             agree_stops, hi_pres);
+    $display("tb_iterctl: %0d jobs done, %0d agreement stops, %0d CRC stops, %0d announcements",
+             jobs_done, agree_stops, crc_stops, hi_pres);
     $display("tb_iterctl: K = 6144 at 6 iterations, job period %0d cycles, gap %0d cycles",
              period_max, gap_max);
     if (gap_max == 0 || gap_max >= 240 || (NW == 32 && period_max >= 3100)) begin
       $error("job period %0d cycles, gap %0d cycles", period_max, gap_max);
       errors++;
     end
-    if (jobs_done != jobs + 4 || agree_stops == 0) begin
+    if (jobs_done != jobs + 4 || agree_stops == 0 || crc_stops == 0) begin
       $error("%0d jobs done, %0d agreement stops", jobs_done, agree_stops);
       errors++;
     end
