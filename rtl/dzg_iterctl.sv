@@ -367,15 +367,18 @@ module dzg_iterctl
   // Job start: hard-bit half, QPP setup and tails
   // ===========================================================================
 
+  // The claim goes out in the cycle that saw the half free, so egress marks
+  // the same half that iterctl records, even when the other half is released
+  // in that cycle.
+  assign iterctl_egress_hb_claim = job_start || error_done;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iterctl_egress_hb_claim <= 1'b0;
-      iterctl_qpp_setup       <= 1'b0;
-      iterctl_tail_start      <= 1'b0;
+      iterctl_qpp_setup  <= 1'b0;
+      iterctl_tail_start <= 1'b0;
     end else begin
-      iterctl_egress_hb_claim <= job_start || error_done;
-      iterctl_qpp_setup       <= job_start;
-      iterctl_tail_start      <= job_start;
+      iterctl_qpp_setup  <= job_start;
+      iterctl_tail_start <= job_start;
     end
   end
 

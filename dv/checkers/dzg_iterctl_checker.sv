@@ -67,7 +67,6 @@ module dzg_iterctl_checker
   hi_cfg_t              cfg_q;
   desc_t                desc_q;
   logic                 desc_stall_q;
-  logic                 hb_free_q;
   logic                 qpp_ready_q;
 
   assign step  = sched_all_step;
@@ -83,7 +82,6 @@ module dzg_iterctl_checker
       cfg_q        <= '0;
       desc_q       <= '0;
       desc_stall_q <= 1'b0;
-      hb_free_q    <= 1'b0;
       qpp_ready_q  <= 1'b0;
     end else begin
       step_q1      <= step;
@@ -94,7 +92,6 @@ module dzg_iterctl_checker
       cfg_q        <= iterctl_all_hi_cfg;
       desc_q       <= ingress_iterctl_desc;
       desc_stall_q <= ingress_iterctl_desc_valid && !iterctl_ingress_desc_ready;
-      hb_free_q    <= egress_iterctl_hb_free;
       qpp_ready_q  <= qpp_iterctl_ready;
     end
   end
@@ -225,14 +222,20 @@ module dzg_iterctl_checker
 
   a_claim_when_free :
   assert property (@(posedge clk) disable iff (!checks_on)
-    !iterctl_egress_hb_claim || (egress_iterctl_hb_free && hb_free_q));
+    !iterctl_egress_hb_claim || egress_iterctl_hb_free);
 
   a_job_start_pulses :
   assert property (@(posedge clk) disable iff (!checks_on)
-    (iterctl_qpp_setup == iterctl_tail_start)
-    && (!iterctl_qpp_setup || iterctl_egress_hb_claim)
-    && (!iterctl_egress_hb_claim || iterctl_qpp_setup
-        || (iterctl_egress_done && (iterctl_egress_job.err != ERR_NONE))));
+    iterctl_qpp_setup == iterctl_tail_start);
+
+  a_claim_then_start :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    iterctl_egress_hb_claim |=> iterctl_qpp_setup
+                                || (iterctl_egress_done && (iterctl_egress_job.err != ERR_NONE)));
+
+  a_start_after_claim :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    iterctl_qpp_setup |-> $past(iterctl_egress_hb_claim));
 
   a_done_halves :
   assert property (@(posedge clk) disable iff (!checks_on)
