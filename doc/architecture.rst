@@ -170,6 +170,26 @@ enough because each entry is read by the acquisition step one window before
 the backward pass rewrites it. In the first half-iteration of each decoder
 the workers use the uniform vector instead of any stored value.
 
+3.5 CRC early stop
+------------------
+
+The in-loop CRC keeps one remainder per worker and segment, updated with 16
+hard decisions at the end of every window (R x^16 + w mod g). A short first
+window is padded with leading zeros, which is exact because it comes first.
+At the end of D1 the remainders are combined by Horner's rule over the
+workers, one worker per cycle, as the sum over i of
+x^((N - 1 - i) W) (R_i0 x^S1 + R_i1). The powers of x that this needs are
+made by a serial walk at job start, which ends before the first D1 does. The
+verdict is known N + 4 cycles after the last D1 output.
+
+The workers never stall for the verdict. Every hard-bit write to egress
+passes a delay queue of HB_LAT = 34 cycles, longer than the verdict latency
+counted from the first hard-bit write of the following D2 (18 cycles at
+K = 1,088, where the first window has one step). On a pass the queued writes
+of that D2 are dropped, the D2 runs to its end so that no stale extrinsic
+write reaches the next job, and the job's done goes to egress HB_LAT cycles
+after its last write has landed. The extrinsic write itself is not delayed.
+
 4. Units
 ========
 
@@ -191,6 +211,9 @@ dzg_extmem          Extrinsic memory in lane groups
 dzg_siso            The worker, with its sub-modules
 dzg_tail            Tail vectors of both decoders
 dzg_nii_store       Inner-window NII entries
+dzg_crc_loop        In-loop CRC of D1 hard decisions, per worker and
+                    segment, combined at the end of D1
+dzg_hb_delay        Fixed delay queue of the hard-bit writes to egress
 dzg_egress          Hard-bit halves, natural-order packing, CRC, status
 dzg_regs            AXI4-Lite registers and counters
 dzg_ram_sp          Single-port RAM wrapper
