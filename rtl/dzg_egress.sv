@@ -242,6 +242,7 @@ module dzg_egress
   logic                        issue_last;
   logic                        pipe_busy;
   logic                        crc_pack_busy;
+  logic                        crc_pack_ready;
   logic          [  CRC_W-1:0] crc_pack_remainder;
   logic          [COUNT_W-1:0] out_pack_count;
   logic                        status_push;
@@ -317,8 +318,9 @@ module dzg_egress
   logic chunk_valid_s1_q;
   logic chunk_valid_s2_q;
 
+  // The walk of a checked job waits for the CRC table to run ahead of it
   assign credit_need = LEN_W'(2) + LEN_W'(chunk_valid_s1_q) + LEN_W'(chunk_valid_s2_q);
-  assign issue       = (engine_state_q == ENGINE_WALK) &&
+  assign issue       = (engine_state_q == ENGINE_WALK) && crc_pack_ready &&
                        (LEN_W'(out_pack_count) + credit_need <= LEN_W'(FIFO_DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -479,6 +481,8 @@ module dzg_egress
   // CRC and status
   // ===========================================================================
 
+  logic                      start_crc_checked;
+  logic                      crc_job_q;
   logic                      crc_start;
   logic                      crc_block_valid;
   status_t                   status_word;
@@ -487,8 +491,18 @@ module dzg_egress
   logic    [1:0][ TAG_W-1:0] pack_out_tag;
   logic    [1:0][   K_W-1:0] pack_out_k;
 
-  assign crc_start       = job_start && (start_info.err == ERR_NONE);
-  assign crc_block_valid = chunk_valid_s2_q && crc_full;
+  // Jobs without a CRC leave the remainder engine idle
+  assign start_crc_checked = (start_info.crc_sel == CRC_SEL_A) || (start_info.crc_sel == CRC_SEL_B);
+  assign crc_start = job_start && (start_info.err == ERR_NONE) && start_crc_checked;
+  assign crc_block_valid = chunk_valid_s2_q && crc_full && crc_job_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_job_q <= 1'b0;
+    end else if (job_start) begin
+      crc_job_q <= start_crc_checked;
+    end
+  end
 
   dzg_egress_crc u_crc (
       .clk                 (clk),
@@ -498,6 +512,7 @@ module dzg_egress
       .pack_crc_block_valid(crc_block_valid),
       .pack_crc_block      (crc_wide[BEAT_W-1:0]),
       .crc_pack_busy       (crc_pack_busy),
+      .crc_pack_ready      (crc_pack_ready),
       .crc_pack_remainder  (crc_pack_remainder)
   );
 

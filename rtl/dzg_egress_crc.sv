@@ -12,6 +12,7 @@ module dzg_egress_crc
     input  logic             pack_crc_block_valid,
     input  logic [     63:0] pack_crc_block,
     output logic             crc_pack_busy,
+    output logic             crc_pack_ready,
     output logic [CRC_W-1:0] crc_pack_remainder
 );
 
@@ -20,24 +21,28 @@ module dzg_egress_crc
   // ===========================================================================
 
   // Columns x^j mod G for j = 24 to 87. Below 24 the residue is x^j itself.
-  // The table is built in four cycles from the job start, and the walk starts
-  // in the same cycle. The first block reaches the block term four cycles
-  // after the start, when columns up to x^71 exist, and the remainder step one
-  // cycle later, when all exist. Any change to either pipeline must keep this.
+  // The table is built in groups of 16 columns, 8 in each of two cycles, so
+  // the build takes eight cycles from the job start. The walk is held until
+  // crc_pack_ready, which rises with group 2. The first block then reaches the
+  // block term with groups 0 to 2 complete (columns up to x^71) and the
+  // remainder step with all four. Any change to either pipeline must keep this.
   localparam int BLOCK_W = 64;
   localparam int TABLE_COLS = BLOCK_W;
-  localparam int BUILD_COLS = 16;
-  localparam int BUILD_STEPS = TABLE_COLS / BUILD_COLS;
-  localparam int STEP_W = $clog2(BUILD_STEPS + 1);
+  localparam int GROUP_COLS = 16;
+  localparam int TABLE_GROUPS = TABLE_COLS / GROUP_COLS;
+  localparam int BUILD_COLS = GROUP_COLS / 2;
+  localparam int STEP_W = $clog2(TABLE_GROUPS + 1);
+  localparam int READY_GROUP = 2;
 
   logic [ CRC_W-1:0] poly_q;
   logic [ CRC_W-1:0] seed_q;
   logic [STEP_W-1:0] build_step_q;
+  logic              build_half_q;
   logic [ CRC_W-1:0] table_q      [TABLE_COLS];
   logic [ CRC_W-1:0] build_col    [BUILD_COLS];
   logic              build_active;
 
-  assign build_active = (build_step_q != STEP_W'(BUILD_STEPS));
+  assign build_active = (build_step_q != STEP_W'(TABLE_GROUPS));
 
   always_comb begin
     logic [CRC_W-1:0] col;
@@ -52,27 +57,36 @@ module dzg_egress_crc
     if (!rst_n) begin
       poly_q       <= '0;
       seed_q       <= '0;
-      build_step_q <= STEP_W'(BUILD_STEPS);
+      build_step_q <= STEP_W'(TABLE_GROUPS);
+      build_half_q <= 1'b0;
     end else if (pack_crc_start) begin
       poly_q       <= pack_crc_poly;
       seed_q       <= CRC_W'(1) << (CRC_W - 1);
       build_step_q <= '0;
+      build_half_q <= 1'b0;
     end else if (build_active) begin
       seed_q       <= build_col[BUILD_COLS-1];
-      build_step_q <= build_step_q + 1'b1;
+      build_half_q <= !build_half_q;
+      if (build_half_q) build_step_q <= build_step_q + 1'b1;
     end
   end
 
-  // Datapath table, written in batches by step number
+  // Datapath table, written in half groups
   always_ff @(posedge clk) begin
     if (build_active) begin
-      for (int s = 0; s < BUILD_STEPS; s++) begin
-        if (build_step_q == STEP_W'(s)) begin
-          for (int i = 0; i < BUILD_COLS; i++) table_q[s*BUILD_COLS+i] <= build_col[i];
+      for (int s = 0; s < TABLE_GROUPS; s++) begin
+        for (int h = 0; h < 2; h++) begin
+          if ((build_step_q == STEP_W'(s)) && (build_half_q == 1'(h))) begin
+            for (int i = 0; i < BUILD_COLS; i++) begin
+              table_q[s*GROUP_COLS+h*BUILD_COLS+i] <= build_col[i];
+            end
+          end
         end
       end
     end
   end
+
+  assign crc_pack_ready = (build_step_q >= STEP_W'(READY_GROUP));
 
   function automatic logic [CRC_W-1:0] residue(input int power);
     if (power < CRC_W) return CRC_W'(1) << power;

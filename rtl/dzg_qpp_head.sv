@@ -30,29 +30,56 @@ module dzg_qpp_head
   // Mixed-radix arithmetic: v = bank * W + row, row < W
   // ===========================================================================
 
+  // The segment select reaches a few hundred loads, so the wrap offset of the
+  // row (a + W backward, a - W forward) is formed from the registers ahead of
+  // it. After the select, the plain and wrapped rows are then one add each.
+  // Both results are picked with AND-OR rather than a mux. Synthesis shares
+  // the two adders of a mux, which puts them back in series.
+  function automatic logic [K_W-1:0] pick_row(input logic take, input logic [K_W-1:0] taken,
+                                              input logic [K_W-1:0] other);
+    return (taken & {K_W{take}}) | (other & {K_W{!take}});
+  endfunction
+
+  function automatic logic [LANE_W-1:0] pick_bank(input logic take, input logic [LANE_W-1:0] taken,
+                                                  input logic [LANE_W-1:0] other);
+    return (taken & {LANE_W{take}}) | (other & {LANE_W{!take}});
+  endfunction
+
+  function automatic logic [K_W:0] row_base(input logic [K_W-1:0] a, input logic [K_W-1:0] w);
+    if (BACKWARD) return {1'b0, a} + {1'b0, w};
+    else return {1'b0, a} - {1'b0, w};
+  endfunction
+
   // row add with carry out, or row subtract with borrow out
-  function automatic logic [K_W:0] row_step(input logic [K_W-1:0] a, input logic [K_W-1:0] b,
-                                            input logic [K_W-1:0] w);
+  function automatic logic [K_W:0] row_step(input logic [K_W-1:0] a, input logic [K_W:0] a_base,
+                                            input logic [K_W-1:0] b);
     logic [  K_W:0] sum;
-    logic [K_W-1:0] wrapped;
+    logic [K_W+1:0] wrapped;
     if (BACKWARD) begin
       sum     = {1'b0, a} - {1'b0, b};
-      wrapped = sum[K_W-1:0] + w;
-      return sum[K_W] ? {1'b1, wrapped} : sum;
+      wrapped = (K_W + 2)'(a_base[K_W-1:0]) - (K_W + 2)'(b);
+      return {sum[K_W], pick_row(sum[K_W], wrapped[K_W-1:0], sum[K_W-1:0])};
     end else begin
       sum     = {1'b0, a} + {1'b0, b};
-      wrapped = sum[K_W-1:0] - w;
-      return (sum >= {1'b0, w}) ? {1'b1, wrapped} : sum;
+      wrapped = {a_base[K_W], a_base} + {2'b00, b};
+      return {!wrapped[K_W+1], pick_row(!wrapped[K_W+1], wrapped[K_W-1:0], sum[K_W-1:0])};
     end
   endfunction
 
+  // Both carry values are summed ahead of the row carry, which arrives last
   function automatic logic [LANE_W-1:0] bank_step(input logic [LANE_W-1:0] a,
                                                   input logic [LANE_W-1:0] b, input logic carry,
                                                   input logic [LANE_W-1:0] mask);
-    logic [LANE_W-1:0] result;
-    if (BACKWARD) result = a - b - LANE_W'(carry);
-    else result = a + b + LANE_W'(carry);
-    return result & mask;
+    logic [LANE_W-1:0] plain;
+    logic [LANE_W-1:0] carried;
+    if (BACKWARD) begin
+      plain   = a - b;
+      carried = a + ~b;
+    end else begin
+      plain   = a + b;
+      carried = a + b + 1'b1;
+    end
+    return pick_bank(carry, carried, plain) & mask;
   endfunction
 
   // ===========================================================================
@@ -65,10 +92,26 @@ module dzg_qpp_head
   logic [   1:0][   K_W-1:0]             diff_row;
   logic [   1:0][    NW-1:0][LANE_W-1:0] diff_bank;
 
+  logic [   1:0][     K_W:0]             pos_base;
+  logic [   1:0][     K_W:0]             diff_base;
+  logic [   1:0][     K_W:0]             load_pos_base;
+  logic [   1:0][     K_W:0]             load_diff_base;
+  logic [ K_W:0]                         head_pos_base;
+  logic [ K_W:0]                         head_diff_base;
+
   logic [ K_W:0]                         pos_row_next;
   logic [ K_W:0]                         diff_row_next;
   logic [NW-1:0][LANE_W-1:0]             pos_bank_next;
   logic [NW-1:0][LANE_W-1:0]             diff_bank_next;
+
+  always_comb begin
+    for (int seg = 0; seg < 2; seg++) begin
+      pos_base[seg]       = row_base(pos_row[seg], job_w);
+      diff_base[seg]      = row_base(diff_row[seg], job_w);
+      load_pos_base[seg]  = row_base(load_pos_row[seg], job_w);
+      load_diff_base[seg] = row_base(load_diff_row[seg], job_w);
+    end
+  end
 
   always_comb begin
     if (head_load) begin
@@ -76,11 +119,15 @@ module dzg_qpp_head
       head_pos_bank  = load_pos_bank[head_seg];
       head_diff_row  = load_diff_row[head_seg];
       head_diff_bank = load_diff_bank[head_seg];
+      head_pos_base  = load_pos_base[head_seg];
+      head_diff_base = load_diff_base[head_seg];
     end else begin
       head_pos_row   = pos_row[head_seg];
       head_pos_bank  = pos_bank[head_seg];
       head_diff_row  = diff_row[head_seg];
       head_diff_bank = diff_bank[head_seg];
+      head_pos_base  = pos_base[head_seg];
+      head_diff_base = diff_base[head_seg];
     end
   end
 
@@ -89,8 +136,8 @@ module dzg_qpp_head
   // ===========================================================================
 
   always_comb begin
-    pos_row_next  = row_step(head_pos_row, head_diff_row, job_w);
-    diff_row_next = row_step(head_diff_row, job_inc_row, job_w);
+    pos_row_next  = row_step(head_pos_row, head_pos_base, head_diff_row);
+    diff_row_next = row_step(head_diff_row, head_diff_base, job_inc_row);
     for (int i = 0; i < NW; i++) begin
       pos_bank_next[i] =
           bank_step(head_pos_bank[i], head_diff_bank[i], pos_row_next[K_W], job_bank_mask);

@@ -19,18 +19,19 @@ module dzg_ram_1r1w #(
   // Macro choice
   // ===========================================================================
 
-  // Only the register files have a separate read and write port. The
-  // shallowest one that holds DEPTH rows in a single tile row is taken, or
-  // 128 x 64 stacked when DEPTH is larger:
+  // Only the register files have a separate read and write port. Up to 32
+  // rows take 32 x 46, deeper arrays stack 64 x 64 tiles:
   //   NII store  24 x 392 (NW = 32)    32 x 46, 1 x 9 tiles
-  //   NII store  96 x 392 (NW = 8)     128 x 64, 1 x 7 tiles
-  //   NII store  192 x 196 (NW = 4)    128 x 64, 2 x 4 tiles
-  //   extmem     192 x 112 (NW = 32)   128 x 64, 2 x 2 tiles per group
-  //   extmem     768 x 112 (NW = 8)    128 x 64, 6 x 2 tiles
-  //   extmem     1536 x 56 (NW = 4)    128 x 64, 12 x 1 tiles
+  //   NII store  96 x 392 (NW = 8)     64 x 64, 2 x 7 tiles
+  //   NII store  192 x 196 (NW = 4)    64 x 64, 3 x 4 tiles
+  //   extmem     192 x 112 (NW = 32)   64 x 64, 3 x 2 tiles per group
+  //   extmem     768 x 112 (NW = 8)    64 x 64, 12 x 2 tiles
+  //   extmem     1536 x 56 (NW = 4)    64 x 64, 24 x 1 tiles
+  // The 128 x 64 register file is not used. Its power rails run to 0.048 um
+  // from the edge beside the data pins, which the router cannot clear on M4.
   // The write mask is tied high. Rows and bits past DEPTH and WIDTH are idle.
-  localparam int Shape      = (DEPTH <= 32) ? 0 : (DEPTH <= 64) ? 1 : 2;
-  localparam int TileDepth  = (Shape == 0) ? 32 : (Shape == 1) ? 64 : 128;
+  localparam int Shape      = (DEPTH <= 32) ? 0 : 1;
+  localparam int TileDepth  = (Shape == 0) ? 32 : 64;
   localparam int TileWidth  = (Shape == 0) ? 46 : 64;
   localparam int TileAddrW  = $clog2(TileDepth);
   localparam int AddrW      = $clog2(DEPTH);
@@ -103,20 +104,8 @@ module dzg_ram_1r1w #(
             .wdata_in (wr_data_pad[w*TileWidth+:TileWidth]),
             .wmask_in ({TileWidth{1'b1}})
         );
-      end else if (Shape == 1) begin : g_r64x64
+      end else begin : g_r64x64
         fakeregfile_64x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (rd_tile_en[d]),
-            .raddr_in (rd_tile_addr),
-            .rdata_out(tile_rd_data[d][w*TileWidth+:TileWidth]),
-            .wclk     (clk),
-            .wen_in   (wr_tile_en[d]),
-            .waddr_in (wr_tile_addr),
-            .wdata_in (wr_data_pad[w*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}})
-        );
-      end else begin : g_r128x64
-        fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .ren_in   (rd_tile_en[d]),
             .raddr_in (rd_tile_addr),

@@ -68,6 +68,7 @@ module dzg_tail
   logic        [1:0]                           step_q;
   logic        [1:0][HalfTails-1:0][LLR_W-1:0] tails_q;
   tail_vec_t   [1:0]                           beta_q;
+  logic        [1:0][          1:0][LLR_W-1:0] step_tails;
   logic                                        load;
   logic                                        advance;
 
@@ -102,6 +103,17 @@ module dzg_tail
   // Datapath
   // ===========================================================================
 
+  // Steps run 2, 1, 0. Code 3 never occurs and takes the pair of step 2.
+  always_comb begin
+    for (int code = 0; code < 2; code++) begin
+      case (step_q)
+        2'd0:    step_tails[code] = {tails_q[code][1], tails_q[code][0]};
+        2'd1:    step_tails[code] = {tails_q[code][3], tails_q[code][2]};
+        default: step_tails[code] = {tails_q[code][5], tails_q[code][4]};
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (load) begin
       tails_q <= llrbuf_tail_tails[iterctl_tail_half];
@@ -113,7 +125,7 @@ module dzg_tail
       end
     end else if (advance) begin
       for (int code = 0; code < 2; code++) begin
-        beta_q[code] <= tail_step(beta_q[code], tails_q[code][2*step_q], tails_q[code][2*step_q+1]);
+        beta_q[code] <= tail_step(beta_q[code], step_tails[code][0], step_tails[code][1]);
       end
     end
   end

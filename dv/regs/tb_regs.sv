@@ -612,6 +612,7 @@ module tb;
   // ===========================================================================
 
   string header_path;
+  string test_name;
 
   initial begin
     // a falling edge starts the reset whatever the initial state
@@ -619,6 +620,7 @@ module tb;
     #0.1;
     hard_rst_n = 1'b0;
     if (!$value$plusargs("header=%s", header_path)) header_path = "regs_header.txt";
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
     load_header(header_path);
 
     // first cycle after reset: requests already waiting
@@ -648,10 +650,21 @@ module tb;
     $finish;
   end
 
-  initial begin
-    #2ms;
-    $error("timeout");
-    $finish;
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  longint cycle = 0;
+  longint watchdog_cycles = 20_000;
+
+  initial void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == watchdog_cycles) begin
+      $display("TEST %s FAIL: watchdog", test_name);
+      $fatal(1, "no verdict after %0d cycles", cycle);
+    end
   end
 
 endmodule
