@@ -24,7 +24,7 @@ SYN_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/, \
                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYN_MACROS     := fakeram7_64x25 fakeram7_256x32 \
-                  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+                  fakeregfile_32x46 fakeregfile_64x64
 SYN_MACRO_LIBS := $(foreach m,$(SYN_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
 SYN_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
