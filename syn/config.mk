@@ -24,8 +24,7 @@ export SDC_FILE             = $(SYN_DIR)dzg_tdec.sdc
 MACRO_NAMES = fakeram7_64x25 \
               fakeram7_256x32 \
               fakeregfile_32x46 \
-              fakeregfile_64x64 \
-             
+              fakeregfile_64x64
 
 export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
