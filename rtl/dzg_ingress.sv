@@ -307,15 +307,33 @@ module dzg_ingress
   assign fifo_pop  = fifo_head_valid && (!head_needs_item || item_ready);
   assign item_load = fifo_pop && head_needs_item;
 
+  // Beat count. fifo_pop arrives late through the packer's ready, so both
+  // candidate values are formed from registers first and picked with AND-OR,
+  // which keeps synthesis from moving the decrement behind the select.
+  logic [BEAT_CNT_W-1:0] beats_left_dec;
+  logic                  beats_load_head;
+  logic                  beats_load_dec;
+
+  assign beats_left_dec  = beats_left_q - BEAT_CNT_W'(1);
+  assign beats_load_head = fifo_pop && fifo_head.hdr;
+  assign beats_load_dec  = fifo_pop && !fifo_head.hdr && (parse_state_q == PARSE_DATA);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_left_q <= '0;
+    end else if (beats_load_head || beats_load_dec) begin
+      beats_left_q <= ({BEAT_CNT_W{beats_load_head}} & head_beats)
+                    | ({BEAT_CNT_W{beats_load_dec}} & beats_left_dec);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parse_state_q <= PARSE_IDLE;
-      beats_left_q  <= '0;
       last_nvalid_q <= '0;
       job_err_q     <= ERR_NONE;
     end else if (fifo_pop) begin
       if (fifo_head.hdr) begin
-        beats_left_q  <= head_beats;
         last_nvalid_q <= head_hdr.k[3] ? NVALID_W'(4) : NVALID_W'(12);
         job_err_q     <= head_hdr_err;
         if (fifo_head.last) begin
@@ -326,7 +344,6 @@ module dzg_ingress
           parse_state_q <= PARSE_DATA;
         end
       end else if (parse_state_q == PARSE_DATA) begin
-        beats_left_q <= beats_left_q - BEAT_CNT_W'(1);
         if (fifo_head.last) begin
           parse_state_q <= PARSE_IDLE;
         end else if (beats_left_q == BEAT_CNT_W'(1)) begin
