@@ -20,7 +20,8 @@ include tools/synth.mk
 
 .PHONY: ci lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv coverage clean
 
-ci: lint test elab
+# per-landing checks; synthesis, layout and the long proofs run outside it
+ci: lint test elab coverage formal-ci mutants
 
 # =============================================================================
 # Lint
