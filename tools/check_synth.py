@@ -40,6 +40,8 @@ def sections(text):
         match = SECTION.match(line)
         if match:
             name = match.group(1)
+            # an empty section, such as no failing groups, still counts as present
+            found[name] = found[name]
             continue
         if name:
             found[name].append(line)
