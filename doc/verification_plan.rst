@@ -140,11 +140,62 @@ Checker                     Invariants
                             alternation, job constants
 ==========================  ===================================================
 
-4. Mutants
+4. Coverage
+===========
+
+``make coverage`` builds every unit testbench and the top-level testbench in
+Verilator with line and branch coverage, runs the CI lists, merges the data
+and reports the files under ``rtl/`` only. It fails below 90% for any file or
+the total, on unparsable data, on an exclusion that no longer matches, and on
+a cover point of ``dv/coverage/dzg_cover.sv`` that is never hit. The test plan's
+cover points there include both algorithms, every stop mode and CRC select,
+K = 40 and 6,144, every worker count, CRC pass and fail, 1, 2 and 30
+half-iterations, every error code, output stalls, full buffers and soft reset
+during decoding. The exclusions in ``dv/coverage/exclusions.txt`` carry one
+reason each: two unreachable state codes, and five functions whose arms end
+in a ``return``, which this Verilator release does not count.
+
+5. Formal
+=========
+
+The harnesses in ``dv/formal`` run at NW = 4 with every legal QPP pair for
+the K under proof. Each property has a one-expression form for SymbiYosys and
+a concurrent form that ``tb_formal_sva.sv`` runs in simulation with random
+stimulus, and exhaustively over every legal K, f1 and f2 up to 128 for the
+addressing harness.
+
+The following table lists the proofs and their results.
+
+==================  ===============================================  ======================
+Task                Properties                                       Result
+==================  ===============================================  ======================
+``addr d2_k40``     Active lanes distinct and inside the fold,       bounded, depth 132
+                    every (lane, row) read once and written once,
+                    write after read, no access outside the
+                    half-iteration
+``addr d2_k48``     As above, K = 48                                 bounded, depth 144
+``addr d2_k56``     As above, K = 56                                 bounded, depth 156
+``addr d2_k64``     As above, K = 64 (N = 2)                         bounded, depth 120
+``order abs_smt``   Status tags in acceptance order, nothing lost    bounded, about 20
+                    or duplicated, hard-bit half handover            cycles
+==================  ===============================================  ======================
+
+The depths cover job setup, a whole half-iteration and its closing check. The
+ordering harness abstracts the hard-bit content, the CRC verdict and the
+scheduler's events, and uses K of 40 or 128. No engine closed an unbounded
+proof. ``make formal-ci`` runs the simulation twin and the K = 40 proof.
+
+6. Mutants
 ==========
 
-Thirty one-line faults were drawn with ``shuf`` across the units by
-``dv/mutants/draw.py``, half in control logic, and recorded in
-``dv/mutants/mutants.csv`` with the test expected to catch each. These are
-deliberate test bugs. ``make mutants`` applies each one to a copy of the RTL
-and runs its test. A build error or a wall-clock time-out is not a kill.
+Thirty one-line faults were drawn with ``shuf`` under a fixed seed by
+``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, across
+nine units, and recorded in ``dv/mutants/mutants.csv`` with the test expected
+to catch each before any was run. These are deliberate test bugs. ``make
+mutants`` applies each one to a copy of the tree and runs its test. A build
+error or a wall-clock time-out is not a kill, while a testbench cycle
+watchdog or a checker assertion is. Twenty-six are killed, two are proved
+equivalent with eqy (``make mutants-equiv``), and two are waived with their
+reasons in the table: a bubble after every output beat that no requirement
+measures, and a beat count that differs only for K values the header check
+rejects.
