@@ -52,6 +52,8 @@ TESTS_OF = [
     (r'dzg_xbar',                 'xbar',       ['xbar'],        'workers'),
     (r'dzg_extmem',               'extmem',     ['extmem'],      'workers'),
     (r'dzg_reset_sync',           'reset_sync', ['reset_sync'],  'regs_reset'),
+    (r'dzg_crc_loop',             'crc_loop',   ['crc_loop_nw32'], 'stop_crc'),
+    (r'dzg_hb_delay',             'hb_delay',   ['hb_delay_nw32'], 'crc_k1088'),
 ]
 
 
