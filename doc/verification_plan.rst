@@ -194,7 +194,9 @@ nine units, and recorded in ``dv/mutants/mutants.csv`` with the test expected
 to catch each before any was run. These are deliberate test bugs. ``make
 mutants`` applies each one to a copy of the tree and runs its test. A build
 error or a wall-clock time-out is not a kill, while a testbench cycle
-watchdog or a checker assertion is. Twenty-six are killed, two are proved
+watchdog or a checker assertion is. One row left the table when its line was
+rewritten, and the first datapath row of a second draw took its place.
+Twenty-six are killed, two are proved
 equivalent with eqy (``make mutants-equiv``), and two are waived with their
 reasons in the table: a bubble after every output beat that no requirement
 measures, and a beat count that differs only for K values the header check
