@@ -51,22 +51,18 @@ def run_one(test, args):
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, 'sim.log')
 
-    # vectors from a generator script, given as script:arg:arg with {folder}, {seed}, {nw}
+    # vectors from a generator script, given as script:arg:arg with {folder}, {seed}, {nw},
+    # or from a recipe of the reference model
+    gen = None
     if test['recipe'].endswith('.py') or '.py:' in test['recipe']:
         words = [word.format(folder=folder, seed=test['seed'], nw=args.nw)
                  for word in test['recipe'].split(':')]
         gen = [sys.executable, os.path.join(ROOT, words[0])] + words[1:]
-        result = subprocess.run(gen, cwd=ROOT, capture_output=True, text=True)
-        if result.returncode != 0:
-            with open(log, 'w') as handle:
-                handle.write(result.stdout + result.stderr)
-            return test['name'], False, 'vector generation failed', time.time() - start
-
-    # vectors from the reference model
     elif test['recipe'] != '-':
         gen = [sys.executable, os.path.join(ROOT, 'dv/tests/recipes.py'),
                '--recipe', test['recipe'], '--seed', test['seed'],
                '--out', folder, '--nw', str(args.nw)]
+    if gen:
         result = subprocess.run(gen, cwd=ROOT, capture_output=True, text=True)
         if result.returncode != 0:
             with open(log, 'w') as handle:
