@@ -126,6 +126,25 @@ elab:
 	$(call ELAB_RUN,-f $(RTL_NW8_F))
 
 # =============================================================================
+# Gate-level simulation
+# =============================================================================
+
+GLS_BUILD    := $(BUILD)/gls
+GLS_NETLIST  := $(GLS_BUILD)/dzg_tdec_gates.v
+GLS_FILES    := dv/gls/gls.f,$(MACRO_F),$(TB_F)
+GLS_TEMPLATE  = $(call GLS_RUN,{top},{seed},{files} $(GLS_NETLIST) +VECDIR={folder} +TEST={name})
+
+.PHONY: gls
+
+# The netlist's top is renamed, so that the shell in dv/gls takes its place
+gls: synth-nw8
+	rm -rf $(GLS_BUILD) && mkdir -p $(GLS_BUILD)
+	sed 's/^module dzg_tdec(/module dzg_tdec_gates(/' $(SYN_BUILD)/nw8/dzg_tdec.v > $(GLS_NETLIST)
+	grep -q '^module dzg_tdec_gates(' $(GLS_NETLIST)
+	$(PYTHON) dv/run_tests.py --list dv/gls/tests.txt --build $(GLS_BUILD) \
+	  --top tb --files $(GLS_FILES) --nw 8 --jobs $(JOBS) --sim '$(GLS_TEMPLATE)'
+
+# =============================================================================
 # Model
 # =============================================================================
 

@@ -201,3 +201,42 @@ equivalent with eqy (``make mutants-equiv``), and two are waived with their
 reasons in the table: a bubble after every output beat that no requirement
 measures, and a beat count that differs only for K values the header check
 rejects.
+
+7. Gate-level simulation
+========================
+
+``make gls`` synthesizes the 8-worker build and runs one top-level test on
+the netlist, with the ASAP7 RVT cell models and the macro models of
+``dv/macros``. Timing is off, and no flop or memory is given a start value,
+so the netlist leaves reset from unknown state. The shell
+``dv/gls/dzg_tdec.sv`` takes the name and ports of ``dzg_tdec``, so the
+top-level testbench, its checkers and the model run unchanged at NW = 8. The
+shell moves every output 100 ps after the clock edge, because the cell
+models have no delay and the testbench must sample the value before the
+edge, as it does with the RTL.
+
+The test ``gls_mix`` of ``dv/gls/tests.txt`` sends two K = 40 jobs with
+fillers, a K = 1,024 job that stops early on its CRC, a K = 6,144 job at two
+iterations and a third K = 40 job with fillers, with input gaps of 10% and the
+output ready 40% of cycles. Every output beat and the closing register
+reads are compared with the model. The half-iteration checker is held idle,
+because the nets it reads are flattened away, so half-iteration length is
+checked on the RTL only.
+
+``dzg_gls_reset_checker`` samples the control outputs in the middle of every
+cycle from the first assertion of ``aresetn``. The following table lists its
+checks, which fail on X or Z.
+
+=================================  ==========================================  ==============
+Phase                              Outputs                                     Rule
+=================================  ==========================================  ==============
+``aresetn`` low, and the two       ``s_axis_tready``, ``m_axis_tvalid``,       known and low
+cycles after it rises              ``s_axil_awready``, ``s_axil_wready``,
+                                   ``s_axil_arready``, ``s_axil_bvalid``,
+                                   ``s_axil_rvalid``
+From the first cycle after the     the seven above, ``m_axis_tlast`` and       known
+reset synchronizer releases        ``m_axis_tuser``
+=================================  ==========================================  ==============
+
+The run fails on a mismatch, a checker error, a watchdog, a checker phase
+that never ran, or a missing netlist. It runs outside CI.

@@ -454,6 +454,34 @@ def accuracy40(rng):
     return jobs
 
 
+# worker count of the build that gls_mix is drawn for
+GLS_NW = 8
+
+
+def gls_mix(rng):
+    """K = 40 with fillers, a K = 1,024 job that stops early on its CRC and
+    a K = 6,144 job, for the gate-level run of the 8-worker build."""
+    tag = Tags(rng)
+    jobs = [make_job(rng, tag(), 40, fill=8, max_iter=2),
+            make_job(rng, tag(), 40, fill=15, max_iter=3, alg=MAX_LOG, crc_sel=CRC_A)]
+
+    # the stop is checked at the build's worker count, which sets the segments
+    stop_tag = tag()
+    for _ in range(40):
+        job = make_job(rng, stop_tag, 1024, snr=3.0, max_iter=6, crc_sel=CRC_B,
+                       stop_mode=STOP_CRC)
+        result = dzg_model.decode_job(job, nw=GLS_NW)
+        if result.crc_pass and 1 < result.halves < 2 * job.max_iter:
+            break
+    else:
+        raise SystemExit("no K = 1,024 job stops early on its CRC")
+    jobs.append(job)
+
+    jobs += [make_job(rng, tag(), 6144, max_iter=2, alg=MAX_LOG, crc_sel=CRC_A),
+             make_job(rng, tag(), 40, fill=16, max_iter=1)]
+    return jobs
+
+
 RECIPES = {
     "k6144_it1": k6144_it1,
     "k6144_it6": k6144_it6,
@@ -481,6 +509,7 @@ RECIPES = {
     "alt_backpressure": alt_backpressure,
     "input_rate": input_rate,
     "accuracy40": accuracy40,
+    "gls_mix": gls_mix,
 }
 
 NAMES = list(RECIPES)
