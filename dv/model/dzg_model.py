@@ -540,6 +540,352 @@ def iterate(llrs, k, fill, f1, f2, alg, halves, nw=NW_MAX, variant=SPEC,
         yield h, hard
 
 # =============================================================================
+# Schedule study
+# =============================================================================
+
+# Segment forms of the schedule study. An up segment streams alpha from its
+# start and runs windowed beta passes one window behind, a down segment
+# streams beta from its end and runs windowed alpha passes. Windows are laid
+# out from the stream start with the short window first in stream order.
+
+UP, DOWN = 0, 1
+
+FORMS = {
+    "spec":     (UP, UP),
+    "opposite": (UP, DOWN),
+    "mirror":   (DOWN, UP),
+    "reverse":  (DOWN, DOWN),
+}
+
+
+@dataclass(frozen=True)
+class Schedule:
+    forms:      tuple = ("spec",)  # per iteration of a decoder, in turn
+    seg_acq:    int   = 0          # prior segment ends acquired over L steps
+    win_len:    int   = WIN_LEN
+    stream_acq: int   = 0          # prior stream starts acquired over L steps
+    fixup:      int   = 0          # stream steps redone from the acquired start
+    short_last: bool  = False      # short window last in stream order
+
+    def windows(self, start, end, direction):
+        return stream_windows(start, end - start, direction, self.win_len,
+                              self.short_last)
+
+
+class FixedArithmetic:
+    """Arithmetic of the interface specification, section 4."""
+
+    def __init__(self, alg, variant=SPEC):
+        self.alg = alg
+        self.variant = variant
+        self.known = np.array([0] + [variant.known] * (STATES - 1), np.int32)
+        self.uniform = UNIFORM
+
+    def inputs(self, llrs, k):
+        return channel_values(llrs, k, 0)
+
+    def tail(self, tails6):
+        return tail_vector(tails6, self.known, self.variant.bnd_min,
+                           self.variant.bnd_max)
+
+    def zeros(self, shape):
+        return np.zeros(shape, np.int32)
+
+    def alpha_step(self, alpha, g0, lp):
+        return alpha_step(alpha, g0, lp, self.alg)
+
+    def beta_step(self, beta, g0, lp):
+        return beta_step(beta, g0, lp, self.alg)
+
+    def handed(self, v):
+        return handed(v, self.variant)
+
+    def outputs(self, alpha_k, beta_k1, ls, lp, la):
+        alpha_k = alpha_k - alpha_k[..., :1]
+        beta_k1 = beta_k1 - beta_k1[..., :1]
+        m = []
+        for u in range(2):
+            terms = alpha_k + CZ[:, u] * lp[..., None] + beta_k1[..., NEXT[:, u]]
+            m.append(llr_tree(terms, self.alg))
+        le = m[0] - m[1]
+        return extrinsic(le, self.alg, self.variant), (le + ls + la) < 0
+
+
+def stream_windows(start, length, direction, win_len=WIN_LEN, short_last=False):
+    """Windows (lo, hi) of a segment in stream order."""
+    count = -(-length // win_len)
+    sizes = [length - win_len * (count - 1)] + [win_len] * (count - 1)
+    if short_last:
+        sizes.reverse()
+    out = []
+    if direction == UP:
+        lo = start
+        for size in sizes:
+            out.append((lo, lo + size))
+            lo += size
+    else:
+        hi = start + length
+        for size in sizes:
+            out.append((hi - size, hi))
+            hi -= size
+    return out
+
+
+def segments(w):
+    s0 = (w + 1) // 2
+    return ((0, s0), (s0, w))
+
+
+def needed(form, w, schedule):
+    """Keys (name, position) a half-iteration of a form reads from the last.
+
+    Positions are sub-block boundaries. alpha(0) of worker i is read as
+    ("alpha", W) of worker i - 1, beta(W) as ("beta", 0) of worker i + 1.
+    """
+    dirs = FORMS[form]
+    keys = set()
+    for s, (start, end) in enumerate(segments(w)):
+        # the segments above and below have the other segment's direction
+        other = dirs[1 - s]
+        if dirs[s] == UP:
+            keys.add(("alpha", start if start else w))
+            if schedule.stream_acq and other == DOWN:
+                keys.add(("alpha", (start - schedule.stream_acq) % w))
+            if other == UP:
+                if schedule.seg_acq:
+                    keys.add(("beta", (end + schedule.seg_acq) % w))
+                else:
+                    keys.add(("beta", end % w))
+            for lo, hi in schedule.windows(start, end, UP):
+                if hi != end:
+                    keys.add(("beta", hi + 1))
+        else:
+            keys.add(("beta", end % w))
+            if schedule.stream_acq and other == UP:
+                keys.add(("beta", (end + schedule.stream_acq) % w))
+            if other == DOWN:
+                keys.add(("alpha", start if start else w))
+            for lo, hi in schedule.windows(start, end, DOWN):
+                if lo != start:
+                    keys.add(("alpha", lo - 1))
+    return keys
+
+
+def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
+               probe=None):
+    """One half-iteration of every worker under a schedule form.
+
+    ls, lp, la: (B, N, W) step inputs. prev: dict of stored boundary vectors
+    (B, N, 8) from the last half-iteration of this decoder, None in the first.
+    store: keys to hand to the next one. Returns e, hard (B, N, W) and the
+    stored dict. A probe dict keeps the largest state-metric spread.
+    """
+    b_, n_, w = ls.shape
+    dirs = FORMS[form]
+    g0 = ls + la
+    vec = (b_, n_, STATES)
+
+    def old(name, pos):
+        if prev is None:
+            return np.broadcast_to(arith.uniform, vec).copy()
+        return prev[(name, pos)]
+
+    def from_left(v, first):
+        out = np.empty_like(v)
+        out[:, 1:] = v[:, :-1]
+        out[:, 0] = first
+        return out
+
+    def from_right(v, last):
+        out = np.empty_like(v)
+        out[:, :-1] = v[:, 1:]
+        out[:, -1] = last
+        return out
+
+    alpha_k = arith.zeros((b_, n_, w, STATES))
+    beta_k1 = arith.zeros((b_, n_, w, STATES))
+    alpha_at = arith.zeros((b_, n_, w + 1, STATES))
+    beta_at = arith.zeros((b_, n_, w + 1, STATES))
+    bounds = segments(w)
+
+    # stream starts, always from the last half-iteration
+    stream_start = []
+    for s, (start, end) in enumerate(bounds):
+        if dirs[s] == UP:
+            v = old("alpha", start) if start else from_left(old("alpha", w), arith.known)
+        else:
+            v = old("beta", end) if end < w else from_right(old("beta", 0), tail)
+        stream_start.append(v)
+
+    # streams
+    for s, (start, end) in enumerate(bounds):
+        v = stream_start[s]
+        if dirs[s] == UP:
+            for k in range(start, end):
+                alpha_k[:, :, k] = v
+                v = arith.alpha_step(v, g0[:, :, k], lp[:, :, k])
+                alpha_at[:, :, k + 1] = v
+        else:
+            for k in range(end - 1, start - 1, -1):
+                beta_k1[:, :, k] = v
+                v = arith.beta_step(v, g0[:, :, k], lp[:, :, k])
+                beta_at[:, :, k] = v
+
+    # Stream starts acquired over the steps the other segment reads first,
+    # too late for the stream itself, so the first stream values are redone
+    # in the LIFO before the windowed pass pops them.
+    if schedule.stream_acq:
+        span = schedule.stream_acq
+        for s, (start, end) in enumerate(bounds):
+            if dirs[s] == dirs[1 - s]:
+                continue
+            if dirs[s] == UP:
+                v = old("alpha", (start - span) % w)
+                if not start:
+                    v = from_left(v, arith.known)
+                for k in range(start - span, start):
+                    step_g0, step_lp = g0[:, :, k % w], lp[:, :, k % w]
+                    if not start:
+                        step_g0 = from_left(step_g0, 0)
+                        step_lp = from_left(step_lp, 0)
+                    v = arith.alpha_step(v, step_g0, step_lp)
+                if not start:
+                    v[:, 0] = arith.known
+                v = arith.handed(v)
+                for k in range(start, start + schedule.fixup):
+                    alpha_k[:, :, k] = v
+                    v = arith.alpha_step(v, g0[:, :, k], lp[:, :, k])
+            else:
+                v = old("beta", (end + span) % w)
+                if end == w:
+                    v = from_right(v, tail)
+                for k in range(end + span - 1, end - 1, -1):
+                    step_g0, step_lp = g0[:, :, k % w], lp[:, :, k % w]
+                    if end == w:
+                        step_g0 = from_right(step_g0, 0)
+                        step_lp = from_right(step_lp, 0)
+                    v = arith.beta_step(v, step_g0, step_lp)
+                if end == w:
+                    v[:, -1] = tail
+                v = arith.handed(v)
+                for k in range(end - 1, end - 1 - schedule.fixup, -1):
+                    beta_k1[:, :, k] = v
+                    v = arith.beta_step(v, g0[:, :, k], lp[:, :, k])
+
+    # window starts at segment ends: fresh stream end, acquisition or last value
+    window_start = []
+    for s, (start, end) in enumerate(bounds):
+        other = dirs[1 - s]
+        if dirs[s] == UP:
+            if other == DOWN:
+                v = arith.handed(beta_at[:, :, end % w])
+                if end == w:
+                    v = from_right(v, tail)
+            elif schedule.seg_acq:
+                v = old("beta", (end + schedule.seg_acq) % w)
+                if end == w:
+                    v = from_right(v, tail)
+                first = end % w
+                for j in range(schedule.seg_acq - 1, -1, -1):
+                    step_g0, step_lp = g0[:, :, first + j], lp[:, :, first + j]
+                    if end == w:
+                        step_g0 = from_right(step_g0, 0)
+                        step_lp = from_right(step_lp, 0)
+                    v = arith.beta_step(v, step_g0, step_lp)
+                    if probe is not None:
+                        probe["spread"] = max(probe.get("spread", 0), spread(v))
+                if end == w:
+                    v[:, -1] = tail
+            else:
+                v = old("beta", end) if end < w else from_right(old("beta", 0), tail)
+        else:
+            if other == UP:
+                v = arith.handed(alpha_at[:, :, start if start else w])
+                if not start:
+                    v = from_left(v, arith.known)
+            else:
+                v = old("alpha", start) if start else from_left(old("alpha", w), arith.known)
+        window_start.append(v)
+
+    # windowed passes, one acquisition step at every inner window end
+    for s, (start, end) in enumerate(bounds):
+        for lo, hi in schedule.windows(start, end, dirs[s]):
+            if dirs[s] == UP:
+                if hi == end:
+                    v = window_start[s]
+                else:
+                    v = arith.beta_step(old("beta", hi + 1), g0[:, :, hi], lp[:, :, hi])
+                for k in range(hi - 1, lo - 1, -1):
+                    beta_k1[:, :, k] = v
+                    v = arith.beta_step(v, g0[:, :, k], lp[:, :, k])
+                    beta_at[:, :, k] = v
+            else:
+                if lo == start:
+                    v = window_start[s]
+                else:
+                    v = arith.alpha_step(old("alpha", lo - 1), g0[:, :, lo - 1],
+                                         lp[:, :, lo - 1])
+                for k in range(lo, hi):
+                    alpha_k[:, :, k] = v
+                    v = arith.alpha_step(v, g0[:, :, k], lp[:, :, k])
+                    alpha_at[:, :, k + 1] = v
+
+    e, hard = arith.outputs(alpha_k, beta_k1, ls, lp, la)
+    if probe is not None:
+        probe["spread"] = max([probe.get("spread", 0)]
+                              + [spread(v) for v in (alpha_k, beta_k1, alpha_at, beta_at)])
+
+    # alpha(p) comes from the segment below p, beta(p) from the one above
+    stored = {}
+    for name, pos in store:
+        source = alpha_at if name == "alpha" else beta_at
+        stored[(name, pos)] = arith.handed(source[:, :, pos])
+    return e, hard, stored
+
+
+def sched_iterate(llrs, k, f1, f2, halves, arith, schedule=Schedule(),
+                  nw=NW_MAX, probe=None):
+    """Yield (h, hard (B, K) bool) under a study schedule, filler count 0."""
+    if schedule.seg_acq:
+        assert all(f == "spec" for f in schedule.forms)
+        assert schedule.seg_acq < WIN_LEN
+    bsz = np.atleast_2d(llrs).shape[0]
+    geo = geometry(k, nw)
+    n, w = geo.n, geo.w
+    pi = np.array(lte.qpp(k, f1, f2), dtype=np.int32)
+
+    ls, lp1, lp2, t1, t2 = arith.inputs(np.atleast_2d(llrs), k)
+    tails = (arith.tail(t1), arith.tail(t2))
+    ext = arith.zeros((bsz, k))
+    hard = np.zeros((bsz, k), bool)
+    prev = [None, None]
+    forms = schedule.forms
+
+    for h in range(1, halves + 1):
+        d = (h - 1) % 2
+        turn = (h - 1) // 2
+        form = forms[turn % len(forms)]
+        store = needed(forms[(turn + 1) % len(forms)], w, schedule)
+
+        if d == 0:
+            step = (ls, lp1, ext)
+        else:
+            step = (ls[:, pi], lp2, ext[:, pi])
+        step = [v.reshape(bsz, n, w) for v in step]
+
+        e, hd, prev[d] = sched_half(arith, *step, form, prev[d], tails[d],
+                                    schedule, store, probe)
+        ext = ext.copy()
+        hard = hard.copy()
+        if d == 0:
+            ext[:] = e.reshape(bsz, k)
+            hard[:] = hd.reshape(bsz, k)
+        else:
+            ext[:, pi] = e.reshape(bsz, k)
+            hard[:, pi] = hd.reshape(bsz, k)
+        yield h, hard
+
+# =============================================================================
 # Jobs
 # =============================================================================
 
