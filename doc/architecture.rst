@@ -190,6 +190,78 @@ of that D2 are dropped, the D2 runs to its end so that no stale extrinsic
 write reaches the next job, and the job's done goes to egress HB_LAT cycles
 after its last write has landed. The extrinsic write itself is not delayed.
 
+3.6 Boundary schedule study
+---------------------------
+
+At K = 1,024 with 32 workers every segment is one 16-step window, so the
+accuracy loss sits at the 63 segment boundaries. The schedules below were
+modelled as study options of the reference model and none is built. A
+segment is up when it streams alpha from its start with windowed beta passes
+one window behind (the schedule of 3.1 to 3.4) and down when it streams beta
+from its end with windowed alpha passes popping betas from the LIFO. The
+schedules are:
+
+* present: both segments up.
+* acquisition at segment ends (L = 8): the next segment runs an 8-step dummy
+  backward pass over its own first 8 steps, from its previous-iteration
+  beta(8) inside the segment, and hands beta at its start over in place of
+  the stored value.
+* opposite: segment 0 up and segment 1 down, so the middle of every worker
+  starts both windowed passes from the fresh stream ends of the same
+  half-iteration.
+* mirror: segment 0 down from the middle and segment 1 up from the middle,
+  so the worker boundaries are fresh instead.
+* alternating: opposite and mirror in turn, per decoder.
+* opposite, acquired stream starts (L, J): the stream start at a worker
+  boundary is acquired by an L-step dummy pass over the neighbour's steps
+  that the neighbour reads first, from its previous-iteration value L steps
+  away. The acquired value is too late for the stream, so the first J stream
+  metrics are recomputed from it into a side buffer, which the LLR unit reads
+  in place of the LIFO.
+
+Every handed vector, fresh or stored, is a boundary vector as in the
+interface specification, section 4.7. The half-iteration lengths assume that
+a windowed pass takes its start value at the time it would take the result
+of an acquisition step, and that a stream metric or dummy result is ready
+two cycles after the input of its last step, plus one register when it
+crosses to a neighbour. The acquired-start schedule also lays its windows
+out with the short window last in stream order, so that the first window
+read is always 16 steps (at K = 1,024 both layouts are the same).
+
+The following table gives the results of ``make accuracy`` with 400 blocks
+per point at Eb/N0 = 0.2 to 1.8 dB in steps of 0.2 dB (K = 1,024, rate 1/3,
+six iterations, Log-MAP, 32 workers unless stated). The gap is measured to
+the floating-point full-block decoder (0.544 dB). The float rows run the
+same schedule with exact max*, unquantized channel LLRs and no saturation.
+The half-iteration length is given for W = 32, W = 33 and K = 40 (N = 1,
+W = 40), against limits of 80, 81 and 88 cycles.
+
+===============================  =======  =========  ==========  ===========  ===============================
+Schedule                         Fixed    Fixed gap  Float gap   Cycles       Added per worker
+                                 (dB)     (dB)       (dB)
+===============================  =======  =========  ==========  ===========  ===============================
+Present, 32 workers              1.008    0.464      0.446       78, 80, 86   None
+Present, 16 workers              0.845    0.301      \-          \-           \-
+Present, 8 workers               0.758    0.214      \-          \-           \-
+Present, 1 worker                0.703    0.159      0.156       \-           \-
+Acquisition at ends, L = 8       0.779    0.235      0.218       78, 80, 86   Backward ACSO, 8 x 14-bit
+                                                                              input buffer per segment
+Opposite                         0.759    0.216      0.173       78, 80, 86   Direction muxes on 3 ACSOs,
+                                                                              descending read and write
+                                                                              heads
+Mirror                           0.734    0.190      \-          78, 80, 86   As opposite
+Alternating                      0.781    0.237      0.210       78, 80, 86   As opposite, stream-written
+                                                                              NII entries
+Opposite, acquired starts 6, 9   0.645    0.102      0.079       78, 80, 78   As opposite, dummy and fix-up
+                                                                              ACSOs, 9 x 80-bit side buffer
+                                                                              and 6 x 14-bit input buffer
+                                                                              per segment
+Opposite, acquired starts 8, 7   0.641    0.097      \-          78, 80, 78   As above with 8 and 7
+===============================  =======  =========  ==========  ===========  ===============================
+
+A point near 10% BLER holds about 40 block errors, so differences under
+about 0.03 dB are not significant.
+
 4. Units
 ========
 
