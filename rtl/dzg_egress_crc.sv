@@ -89,8 +89,10 @@ module dzg_egress_crc
   assign crc_pack_ready = (build_step_q >= STEP_W'(READY_GROUP));
 
   function automatic logic [CRC_W-1:0] residue(input int power);
-    if (power < CRC_W) return CRC_W'(1) << power;
-    return table_q[power-CRC_W];
+    logic [CRC_W-1:0] result;
+    if (power < CRC_W) result = CRC_W'(1) << power;
+    else result = table_q[power-CRC_W];
+    return result;
   endfunction
 
   // ===========================================================================
