@@ -21,23 +21,27 @@ module dzg_egress_crc
   // ===========================================================================
 
   // Columns x^j mod G for j = 24 to 87. Below 24 the residue is x^j itself.
-  // The table is built in groups of 16 columns, 8 in each of two cycles, so
-  // the build takes eight cycles from the job start. The walk is held until
-  // crc_pack_ready, which rises with group 2. The first block then reaches the
-  // block term with groups 0 to 2 complete (columns up to x^71) and the
-  // remainder step with all four. Any change to either pipeline must keep this.
+  // The table is built in groups of 16 columns, 4 in each of four cycles, so
+  // the build takes sixteen cycles from the job start. Four serial steps are
+  // what fits the clock, because every step waits on the top bit of the last.
+  // The walk is held until crc_pack_ready, which rises with group 3. The first
+  // block then reaches the block term with groups 0 to 2 complete (columns up
+  // to x^71) and the remainder step with all four. Any change to either
+  // pipeline must keep this.
   localparam int BLOCK_W = 64;
   localparam int TABLE_COLS = BLOCK_W;
   localparam int GROUP_COLS = 16;
   localparam int TABLE_GROUPS = TABLE_COLS / GROUP_COLS;
-  localparam int BUILD_COLS = GROUP_COLS / 2;
+  localparam int GROUP_PARTS = 4;
+  localparam int BUILD_COLS = GROUP_COLS / GROUP_PARTS;
+  localparam int PART_W = $clog2(GROUP_PARTS);
   localparam int STEP_W = $clog2(TABLE_GROUPS + 1);
-  localparam int READY_GROUP = 2;
+  localparam int READY_GROUP = 3;
 
   logic [ CRC_W-1:0] poly_q;
   logic [ CRC_W-1:0] seed_q;
   logic [STEP_W-1:0] build_step_q;
-  logic              build_half_q;
+  logic [PART_W-1:0] build_part_q;
   logic [ CRC_W-1:0] table_q      [TABLE_COLS];
   logic [ CRC_W-1:0] build_col    [BUILD_COLS];
   logic              build_active;
@@ -58,27 +62,27 @@ module dzg_egress_crc
       poly_q       <= '0;
       seed_q       <= '0;
       build_step_q <= STEP_W'(TABLE_GROUPS);
-      build_half_q <= 1'b0;
+      build_part_q <= '0;
     end else if (pack_crc_start) begin
       poly_q       <= pack_crc_poly;
       seed_q       <= CRC_W'(1) << (CRC_W - 1);
       build_step_q <= '0;
-      build_half_q <= 1'b0;
+      build_part_q <= '0;
     end else if (build_active) begin
       seed_q       <= build_col[BUILD_COLS-1];
-      build_half_q <= !build_half_q;
-      if (build_half_q) build_step_q <= build_step_q + 1'b1;
+      build_part_q <= build_part_q + 1'b1;
+      if (build_part_q == PART_W'(GROUP_PARTS - 1)) build_step_q <= build_step_q + 1'b1;
     end
   end
 
-  // Datapath table, written in half groups
+  // Datapath table, written a part of a group at a time
   always_ff @(posedge clk) begin
     if (build_active) begin
       for (int s = 0; s < TABLE_GROUPS; s++) begin
-        for (int h = 0; h < 2; h++) begin
-          if ((build_step_q == STEP_W'(s)) && (build_half_q == 1'(h))) begin
+        for (int p = 0; p < GROUP_PARTS; p++) begin
+          if ((build_step_q == STEP_W'(s)) && (build_part_q == PART_W'(p))) begin
             for (int i = 0; i < BUILD_COLS; i++) begin
-              table_q[s*GROUP_COLS+h*BUILD_COLS+i] <= build_col[i];
+              table_q[s*GROUP_COLS+p*BUILD_COLS+i] <= build_col[i];
             end
           end
         end
