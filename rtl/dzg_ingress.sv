@@ -437,6 +437,7 @@ module dzg_ingress
   logic        desc_rd_ptr_q;
   logic  [1:0] desc_count_q;
   logic  [1:0] jobs_written_q;
+  logic        desc_write;
   logic        desc_pop;
 
   assign ingress_iterctl_desc_valid = (desc_count_q != 2'd0) && (jobs_written_q != 2'd0);
@@ -457,8 +458,14 @@ module dzg_ingress
     end
   end
 
+  // The entry is written while the head waits, without fifo_pop, which
+  // arrives too late to enable the whole descriptor. The slot is free because
+  // the queue is never full when a descriptor is pushed, and its pointer moves
+  // only on the pop.
+  assign desc_write = fifo_head_valid && desc_push;
+
   always_ff @(posedge clk) begin
-    if (fifo_pop && desc_push) begin
+    if (desc_write) begin
       desc_q[desc_wr_ptr_q] <= desc_push_data;
     end
   end

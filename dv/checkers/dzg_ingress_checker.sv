@@ -24,6 +24,7 @@ module dzg_ingress_checker
     input logic                   fifo_head_hdr,
     input logic  [           1:0] parse_state_q,
     input logic                   desc_push,
+    input logic                   desc_write,
     input logic  [           1:0] desc_count_q,
     input logic  [           1:0] jobs_written_q,
     input logic                   desc_pop,
@@ -69,6 +70,11 @@ module dzg_ingress_checker
   a_desc_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     (fifo_pop && desc_push) |-> (desc_count_q != 2'd2) || desc_pop);
+
+  // The entry is written before the pop, so a full queue must never see it
+  a_desc_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_write |-> (desc_count_q != 2'd2) || desc_pop);
 
   a_jobs_written_bound :
   assert property (@(posedge clk) disable iff (!rst_n) jobs_written_q <= 2'd2);
@@ -125,6 +131,7 @@ bind dzg_ingress dzg_ingress_checker u_ingress_checker (
     .fifo_head_hdr             (fifo_head.hdr),
     .parse_state_q             (parse_state_q),
     .desc_push                 (desc_push),
+    .desc_write                (desc_write),
     .desc_count_q              (desc_count_q),
     .jobs_written_q            (jobs_written_q),
     .desc_pop                  (desc_pop),
