@@ -39,6 +39,7 @@ module dzg_egress
   localparam int FIFO_DEPTH = 8;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int FILL_BITS_W = $clog2(BEAT_W);
+  localparam int GROUP_SHIFT = $clog2(GROUP_SIZE);
 
   // ===========================================================================
   // Hard-bit halves
@@ -79,7 +80,7 @@ module dzg_egress
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < NW; l++) begin
         hb_wr_lane_en_s1[h][l] = hb_wr_valid_s1_q && (hb_wr_half_s1_q == 1'(h)) &&
-                                 hb_wr_group_en_s1_q[l/GROUP_SIZE];
+                                 hb_wr_group_en_s1_q[l>>GROUP_SHIFT];
       end
     end
   end

@@ -275,11 +275,11 @@ package dzg_pkg;
   function automatic logic [GROUPS-1:0] fold_groups(input logic [NLOG_W-1:0] n_log2,
                                                     input logic [FOLD_W-1:0] fold);
     logic [GROUPS-1:0] groups;
-    int                per_fold;
-    per_fold = ((1 << n_log2) + GROUP_SIZE - 1) / GROUP_SIZE;
-    groups   = '0;
+    int                span_log2;
+    span_log2 = (int'(n_log2) > $clog2(GROUP_SIZE)) ? int'(n_log2) - $clog2(GROUP_SIZE) : 0;
+    groups    = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      if ((g >= int'(fold) * per_fold) && (g < (int'(fold) + 1) * per_fold)) groups[g] = 1'b1;
+      if ((g >> span_log2) == int'(fold)) groups[g] = 1'b1;
     end
     return groups;
   endfunction
