@@ -517,11 +517,17 @@ module dzg_egress
       .crc_pack_remainder  (crc_pack_remainder)
   );
 
+  // A job rejected for its K brings the whole 16-bit field in crc_poly
+  logic [K_FIELD_W-1:0] status_k;
+
+  assign status_k = (engine_info.err == ERR_K) ? engine_info.crc_poly[K_FIELD_W-1:0] :
+                    K_FIELD_W'(engine_info.k);
+
   // Rejected jobs report no half-iterations and no CRC verdict
   always_comb begin
     status_word     = '0;
     status_word.tag = engine_info.tag;
-    status_word.k   = 16'(engine_info.k);
+    status_word.k   = status_k;
     status_word.err = engine_info.err;
     if (engine_info.err == ERR_NONE) begin
       status_word.halves = engine_info.halves;

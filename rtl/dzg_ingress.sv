@@ -175,6 +175,7 @@ module dzg_ingress
   // ===========================================================================
 
   hdr_t                   head_hdr;
+  logic                   head_bad_k;
   err_e                   head_hdr_err;
   // verilator lint_off UNUSEDSIGNAL
   geom_t                  head_geom;
@@ -183,9 +184,10 @@ module dzg_ingress
   logic  [BEAT_CNT_W-1:0] head_beats;
 
   assign head_hdr = hdr_t'(fifo_head.data);
+  assign head_bad_k = (head_hdr.k[2:0] != 3'd0) || (head_hdr.k < 16'(K_MIN)) ||
+                      (head_hdr.k > 16'(K_MAX));
 
   always_comb begin
-    logic bad_k;
     logic bad_fill;
     logic bad_f1;
     logic bad_f2;
@@ -194,7 +196,6 @@ module dzg_ingress
     logic bad_stop;
     logic bad_reserved;
 
-    bad_k = (head_hdr.k[2:0] != 3'd0) || (head_hdr.k < 16'(K_MIN)) || (head_hdr.k > 16'(K_MAX));
     bad_fill = (head_hdr.fill > 16'(FILL_MAX)) || (head_hdr.fill >= head_hdr.k);
     bad_f1 = !head_hdr.f1[0] || (head_hdr.f1 >= head_hdr.k);
     bad_f2 = head_hdr.f2[0] || (head_hdr.f2 >= head_hdr.k);
@@ -203,7 +204,7 @@ module dzg_ingress
     bad_stop = head_hdr.stop_mode[0] && (head_hdr.crc_sel == CRC_SEL_NONE);
     bad_reserved = (head_hdr.reserved != '0);
 
-    if (bad_k) head_hdr_err = ERR_K;
+    if (head_bad_k) head_hdr_err = ERR_K;
     else if (bad_fill) head_hdr_err = ERR_FILLER;
     else if (bad_f1) head_hdr_err = ERR_F1;
     else if (bad_f2) head_hdr_err = ERR_F2;
@@ -263,7 +264,7 @@ module dzg_ingress
     head_desc.alg       = head_hdr.alg;
     head_desc.crc_sel   = head_hdr.crc_sel;
     head_desc.stop_mode = head_hdr.stop_mode;
-    head_desc.crc_poly  = fifo_head.poly;
+    head_desc.crc_poly  = head_bad_k ? CRC_W'(head_hdr.k) : fifo_head.poly;
     head_desc.err       = head_hdr_err;
     head_desc.llr_half  = fifo_head.half;
   end

@@ -29,6 +29,7 @@ package dzg_pkg;
   // ===========================================================================
 
   localparam int K_W        = 13;
+  localparam int K_FIELD_W  = 16;
   localparam int SEG_W      = 12;
   localparam int TAG_W      = 16;
   localparam int FILL_W     = 6;
@@ -148,21 +149,23 @@ package dzg_pkg;
   } hdr_t;
 
   typedef struct packed {
-    logic [15:0]        reserved;
-    logic [15:0]        k;
-    logic [3:0]         reserved_err;
-    err_e               err;
-    logic               aborted;
-    logic               crc_pass;
-    logic               crc_checked;
-    logic [HALF_W-1:0]  halves;
-    logic [TAG_W-1:0]   tag;
+    logic [15:0]          reserved;
+    logic [K_FIELD_W-1:0] k;
+    logic [3:0]           reserved_err;
+    err_e                 err;
+    logic                 aborted;
+    logic                 crc_pass;
+    logic                 crc_checked;
+    logic [HALF_W-1:0]    halves;
+    logic [TAG_W-1:0]     tag;
   } status_t;
 
   // ===========================================================================
   // Job descriptor and geometry
   // ===========================================================================
 
+  // A job rejected with ERR_K runs no CRC, so its crc_poly carries the whole
+  // K field of the header instead. k keeps only the low K_W bits.
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
     logic [K_W-1:0]     k;

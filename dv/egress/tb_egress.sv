@@ -309,7 +309,7 @@ module tb;
     job.fill            = FILL_W'(fill);
     job.halves          = HALF_W'(halves);
     job.crc_sel         = crc_sel_e'(crc_sel);
-    job.crc_poly        = poly;
+    job.crc_poly        = (err == int'(ERR_K)) ? CRC_W'(k & 16'hFFFF) : poly;
     job.err             = err_e'(err);
     job.hb_half         = 1'(half);
     iterctl_egress_done = 1'b1;
@@ -325,6 +325,7 @@ module tb;
   // ===========================================================================
 
   int ks[$];
+  localparam int WIDE_KS[2] = '{16'h2028, 16'hFFF8};
   int next_tag = 1;
 
   function automatic int random_k();
@@ -349,6 +350,8 @@ module tb;
       if ($urandom_range(0, 3) == 0) fill = 0;
       sel = $urandom_range(0, 2);
       err = (with_errors && $urandom_range(0, 5) == 0) ? $urandom_range(1, 10) : 0;
+      // a K error may come with any 16-bit field
+      if (err == int'(ERR_K) && $urandom_range(0, 1) == 0) k = $urandom_range(16'hFFFF, 16'h2000);
       if (ready_random && $urandom_range(0, 3) == 0) ready_pct = $urandom_range(5, 100);
       run_job(k, fill, next_tag, sel, random_poly(sel), err, $urandom_range(0, 1) == 1);
       next_tag++;
@@ -535,6 +538,12 @@ module tb;
     // directed sizes, then random ones
     ks = {40, 64, 1024, 6128, 6136, 6144, 48, 56, 128, 256, 4096, 6120};
     run_list(ks.size() + jobs, 1'b1);
+
+    // K fields whose low 13 bits look legal
+    foreach (WIDE_KS[i]) begin
+      run_job(WIDE_KS[i], 0, next_tag, 0, '0, int'(ERR_K), 1'b0);
+      next_tag++;
+    end
     drain(200000);
     $display("random jobs done: %0d status beats, %0d CRC passes, %0d CRC fails", jobs_done_out,
              crc_passes, crc_fails);

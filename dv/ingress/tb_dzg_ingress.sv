@@ -188,6 +188,9 @@ module tb;
     endfunction
   endclass
 
+  // K fields whose low 13 bits look legal (40 and 8184)
+  localparam int WIDE_KS[2] = '{16'h2028, 16'hFFF8};
+
   int next_id = 0;
   job_c sent_jobs[int];
   int beat_job[$];
@@ -220,13 +223,17 @@ module tb;
   // Header with error code e as its lowest failing check, plus random later ones
   function automatic job_c new_bad_header_job(input int e);
     job_c job;
+    int   pick;
     job = new_good_job(random_k(), 0);
     for (int extra = e; extra <= 8; extra++) begin
       if ((extra == e) || ($urandom_range(3) == 0)) begin
         case (extra)
-          1:
-          job.k = ($urandom_range(1) == 0) ? 8 * $urandom_range(4) :
-              K_MAX + 8 * $urandom_range(100, 1);
+          1: begin
+            pick = $urandom_range(2);
+            if (pick == 0) job.k = 8 * $urandom_range(4);
+            else if (pick == 1) job.k = K_MAX + 8 * $urandom_range(100, 1);
+            else job.k = $urandom_range(16'hFFFF, 16'h2000);
+          end
           2: job.fill = $urandom_range(65535, FILL_MAX + 1);
           3:
           job.f1 = ($urandom_range(1) == 0) ? 2 * $urandom_range(20) : job.k + $urandom_range(100);
@@ -464,6 +471,14 @@ module tb;
       end
     end
 
+    // a K error carries the whole header field for the status beat
+    if (job.err == int'(ERR_K)) begin
+      if (got.k != K_W'(job.k)) fail($sformatf("job %0d k %0d", job.id, got.k));
+      if (got.crc_poly != CRC_W'(job.k & 16'hFFFF)) begin
+        fail($sformatf("job %0d K field %h, expected %h", job.id, got.crc_poly, 16'(job.k)));
+      end
+    end
+
     if (job.err == int'(ERR_NONE) || job.err == int'(ERR_LONG)) begin
       check_image(job);
     end else if (job.err == int'(ERR_SHORT)) begin
@@ -640,6 +655,12 @@ module tb;
     // every header error, then length errors
     for (int e = 1; e <= 8; e++) begin
       repeat (3) run_job(new_bad_header_job(e));
+    end
+    foreach (WIDE_KS[i]) begin
+      job       = new_bad_header_job(1);
+      job.k     = WIDE_KS[i];
+      job.beats = 1 + i;
+      run_job(job);
     end
     for (int i = 0; i < 6; i++) begin
       job       = new_good_job(random_k(), $urandom_range(FILL_MAX));

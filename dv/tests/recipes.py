@@ -192,6 +192,8 @@ def bad_headers(rng):
         raw_job(rng, tag(), 44, 0, f1, f2),                       # K not a multiple of 8
         raw_job(rng, tag(), 32, 0, 3, 2),                         # K below 40
         raw_job(rng, tag(), 6152, 0, 263, 480, llr_count=64),     # K above 6144
+        raw_job(rng, tag(), 0x2028, 0, g1, g2, llr_count=64),     # K 8232, low bits 40
+        raw_job(rng, tag(), 0xFFF8, 0, g1, g2, llr_count=64),     # K 65528, low bits 8184
         raw_job(rng, tag(), 64, 64, f1, f2),                      # F above 63
         raw_job(rng, tag(), 40, 40, g1, g2),                      # F not below K
         raw_job(rng, tag(), 64, 0, f1 + 1, f2),                   # f1 even
