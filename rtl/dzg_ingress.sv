@@ -331,12 +331,8 @@ module dzg_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parse_state_q <= PARSE_IDLE;
-      last_nvalid_q <= '0;
-      job_err_q     <= ERR_NONE;
     end else if (fifo_pop) begin
       if (fifo_head.hdr) begin
-        last_nvalid_q <= head_hdr.k[3] ? NVALID_W'(4) : NVALID_W'(12);
-        job_err_q     <= head_hdr_err;
         if (fifo_head.last) begin
           parse_state_q <= PARSE_IDLE;
         end else if (head_hdr_err != ERR_NONE) begin
@@ -349,7 +345,6 @@ module dzg_ingress
           parse_state_q <= PARSE_IDLE;
         end else if (beats_left_q == BEAT_CNT_W'(1)) begin
           parse_state_q <= PARSE_SKIP;
-          job_err_q     <= ERR_LONG;
         end
       end else if (fifo_head.last) begin
         parse_state_q <= PARSE_IDLE;
@@ -357,8 +352,31 @@ module dzg_ingress
     end
   end
 
+  // Job fields are loaded while their beat waits at the head, without
+  // fifo_pop, which arrives late through the packer's ready. They are read
+  // only for the later beats of the same job, which cannot reach the head
+  // before the pop.
+  logic job_load;
+  logic job_long;
+
+  assign job_load = fifo_head_valid && fifo_head.hdr;
+  assign job_long = fifo_head_valid && !fifo_head.hdr && !fifo_head.last &&
+                    (parse_state_q == PARSE_DATA) && (beats_left_q == BEAT_CNT_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_nvalid_q <= '0;
+      job_err_q     <= ERR_NONE;
+    end else if (job_load) begin
+      last_nvalid_q <= head_hdr.k[3] ? NVALID_W'(4) : NVALID_W'(12);
+      job_err_q     <= head_hdr_err;
+    end else if (job_long) begin
+      job_err_q <= ERR_LONG;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (fifo_pop && fifo_head.hdr) begin
+    if (job_load) begin
       job_desc_q <= head_desc;
     end
   end
