@@ -39,6 +39,7 @@ module dzg_egress
   localparam int FIFO_DEPTH = 8;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int FILL_BITS_W = $clog2(BEAT_W);
+  localparam int GROUP_SHIFT = $clog2(GROUP_SIZE);
 
   // ===========================================================================
   // Hard-bit halves
@@ -79,7 +80,7 @@ module dzg_egress
     for (int h = 0; h < 2; h++) begin
       for (int l = 0; l < NW; l++) begin
         hb_wr_lane_en_s1[h][l] = hb_wr_valid_s1_q && (hb_wr_half_s1_q == 1'(h)) &&
-                                 hb_wr_group_en_s1_q[l/GROUP_SIZE];
+                                 hb_wr_group_en_s1_q[l>>GROUP_SHIFT];
       end
     end
   end
@@ -516,11 +517,17 @@ module dzg_egress
       .crc_pack_remainder  (crc_pack_remainder)
   );
 
+  // A job rejected for its K brings the whole 16-bit field in crc_poly
+  logic [K_FIELD_W-1:0] status_k;
+
+  assign status_k = (engine_info.err == ERR_K) ? engine_info.crc_poly[K_FIELD_W-1:0] :
+                    K_FIELD_W'(engine_info.k);
+
   // Rejected jobs report no half-iterations and no CRC verdict
   always_comb begin
     status_word     = '0;
     status_word.tag = engine_info.tag;
-    status_word.k   = 16'(engine_info.k);
+    status_word.k   = status_k;
     status_word.err = engine_info.err;
     if (engine_info.err == ERR_NONE) begin
       status_word.halves = engine_info.halves;

@@ -175,6 +175,7 @@ module dzg_ingress
   // ===========================================================================
 
   hdr_t                   head_hdr;
+  logic                   head_bad_k;
   err_e                   head_hdr_err;
   // verilator lint_off UNUSEDSIGNAL
   geom_t                  head_geom;
@@ -183,9 +184,10 @@ module dzg_ingress
   logic  [BEAT_CNT_W-1:0] head_beats;
 
   assign head_hdr = hdr_t'(fifo_head.data);
+  assign head_bad_k = (head_hdr.k[2:0] != 3'd0) || (head_hdr.k < 16'(K_MIN)) ||
+                      (head_hdr.k > 16'(K_MAX));
 
   always_comb begin
-    logic bad_k;
     logic bad_fill;
     logic bad_f1;
     logic bad_f2;
@@ -194,7 +196,6 @@ module dzg_ingress
     logic bad_stop;
     logic bad_reserved;
 
-    bad_k = (head_hdr.k[2:0] != 3'd0) || (head_hdr.k < 16'(K_MIN)) || (head_hdr.k > 16'(K_MAX));
     bad_fill = (head_hdr.fill > 16'(FILL_MAX)) || (head_hdr.fill >= head_hdr.k);
     bad_f1 = !head_hdr.f1[0] || (head_hdr.f1 >= head_hdr.k);
     bad_f2 = head_hdr.f2[0] || (head_hdr.f2 >= head_hdr.k);
@@ -203,7 +204,7 @@ module dzg_ingress
     bad_stop = head_hdr.stop_mode[0] && (head_hdr.crc_sel == CRC_SEL_NONE);
     bad_reserved = (head_hdr.reserved != '0);
 
-    if (bad_k) head_hdr_err = ERR_K;
+    if (head_bad_k) head_hdr_err = ERR_K;
     else if (bad_fill) head_hdr_err = ERR_FILLER;
     else if (bad_f1) head_hdr_err = ERR_F1;
     else if (bad_f2) head_hdr_err = ERR_F2;
@@ -263,7 +264,7 @@ module dzg_ingress
     head_desc.alg       = head_hdr.alg;
     head_desc.crc_sel   = head_hdr.crc_sel;
     head_desc.stop_mode = head_hdr.stop_mode;
-    head_desc.crc_poly  = fifo_head.poly;
+    head_desc.crc_poly  = head_bad_k ? CRC_W'(head_hdr.k) : fifo_head.poly;
     head_desc.err       = head_hdr_err;
     head_desc.llr_half  = fifo_head.half;
   end
@@ -330,12 +331,8 @@ module dzg_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parse_state_q <= PARSE_IDLE;
-      last_nvalid_q <= '0;
-      job_err_q     <= ERR_NONE;
     end else if (fifo_pop) begin
       if (fifo_head.hdr) begin
-        last_nvalid_q <= head_hdr.k[3] ? NVALID_W'(4) : NVALID_W'(12);
-        job_err_q     <= head_hdr_err;
         if (fifo_head.last) begin
           parse_state_q <= PARSE_IDLE;
         end else if (head_hdr_err != ERR_NONE) begin
@@ -348,7 +345,6 @@ module dzg_ingress
           parse_state_q <= PARSE_IDLE;
         end else if (beats_left_q == BEAT_CNT_W'(1)) begin
           parse_state_q <= PARSE_SKIP;
-          job_err_q     <= ERR_LONG;
         end
       end else if (fifo_head.last) begin
         parse_state_q <= PARSE_IDLE;
@@ -356,8 +352,31 @@ module dzg_ingress
     end
   end
 
+  // Job fields are loaded while their beat waits at the head, without
+  // fifo_pop, which arrives late through the packer's ready. They are read
+  // only for the later beats of the same job, which cannot reach the head
+  // before the pop.
+  logic job_load;
+  logic job_long;
+
+  assign job_load = fifo_head_valid && fifo_head.hdr;
+  assign job_long = fifo_head_valid && !fifo_head.hdr && !fifo_head.last &&
+                    (parse_state_q == PARSE_DATA) && (beats_left_q == BEAT_CNT_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_nvalid_q <= '0;
+      job_err_q     <= ERR_NONE;
+    end else if (job_load) begin
+      last_nvalid_q <= head_hdr.k[3] ? NVALID_W'(4) : NVALID_W'(12);
+      job_err_q     <= head_hdr_err;
+    end else if (job_long) begin
+      job_err_q <= ERR_LONG;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (fifo_pop && fifo_head.hdr) begin
+    if (job_load) begin
       job_desc_q <= head_desc;
     end
   end
@@ -437,6 +456,7 @@ module dzg_ingress
   logic        desc_rd_ptr_q;
   logic  [1:0] desc_count_q;
   logic  [1:0] jobs_written_q;
+  logic        desc_write;
   logic        desc_pop;
 
   assign ingress_iterctl_desc_valid = (desc_count_q != 2'd0) && (jobs_written_q != 2'd0);
@@ -457,8 +477,14 @@ module dzg_ingress
     end
   end
 
+  // The entry is written while the head waits, without fifo_pop, which
+  // arrives too late to enable the whole descriptor. The slot is free because
+  // the queue is never full when a descriptor is pushed, and its pointer moves
+  // only on the pop.
+  assign desc_write = fifo_head_valid && desc_push;
+
   always_ff @(posedge clk) begin
-    if (fifo_pop && desc_push) begin
+    if (desc_write) begin
       desc_q[desc_wr_ptr_q] <= desc_push_data;
     end
   end
