@@ -41,6 +41,8 @@ lint:
 # =============================================================================
 
 SIM_TOP_FILES := $(RTL_F),$(MACRO_F),$(CHECKER_F),$(TB_F)
+# ONLY="name ..." runs a subset of a test list
+ONLY_ARGS      = $(if $(ONLY),--only $(ONLY))
 SIM_TEMPLATE   = $(call SIM_RUN,{top},{seed},{files} +VECDIR={folder} +TEST={name})
 
 test: test-model test-units test-top
@@ -50,12 +52,12 @@ test-model:
 
 test-units:
 	$(PYTHON) dv/run_tests.py --list dv/tests/units.txt --build $(BUILD)/units \
-	  --jobs $(JOBS) --sim '$(SIM_TEMPLATE)'
+	  --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' $(ONLY_ARGS)
 
 test-top:
 	$(PYTHON) dv/run_tests.py --list dv/tests/tests.txt --build $(BUILD)/top \
 	  --top tb --files $(SIM_TOP_FILES) --skip halfiter_sweep \
-	  --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' --random '$(call SIM_RANDOM,{seed})'
+	  --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' --random '$(call SIM_RANDOM,{seed})' $(ONLY_ARGS)
 
 sweep:
 	$(PYTHON) dv/run_tests.py --list dv/tests/tests.txt --build $(BUILD)/top \
