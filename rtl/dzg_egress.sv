@@ -160,7 +160,7 @@ module dzg_egress
 
   typedef struct packed {
     logic [TAG_W-1:0]       tag;
-    logic [K_W-1:0]         k;
+    logic [K_FIELD_W-1:0]   k;
     logic [FILL_W-1:0]      fill;
     logic [HALF_W-1:0]      halves;
     crc_sel_e               crc_sel;
@@ -180,8 +180,8 @@ module dzg_egress
 
   // The CRC packer is led by zeros so that its last block ends on the last bit
   always_comb begin
-    done_geom          = geom_of_k(done_job_s1_q.k);
-    done_bits          = done_job_s1_q.k - K_W'(done_job_s1_q.fill);
+    done_geom          = geom_of_k(done_job_s1_q.k[K_W-1:0]);
+    done_bits          = done_job_s1_q.k[K_W-1:0] - K_W'(done_job_s1_q.fill);
     done_info.tag      = done_job_s1_q.tag;
     done_info.k        = done_job_s1_q.k;
     done_info.fill     = done_job_s1_q.fill;
@@ -517,17 +517,11 @@ module dzg_egress
       .crc_pack_remainder  (crc_pack_remainder)
   );
 
-  // A job rejected for its K brings the whole 16-bit field in crc_poly
-  logic [K_FIELD_W-1:0] status_k;
-
-  assign status_k = (engine_info.err == ERR_K) ? engine_info.crc_poly[K_FIELD_W-1:0] :
-                    K_FIELD_W'(engine_info.k);
-
   // Rejected jobs report no half-iterations and no CRC verdict
   always_comb begin
     status_word     = '0;
     status_word.tag = engine_info.tag;
-    status_word.k   = status_k;
+    status_word.k   = engine_info.k;
     status_word.err = engine_info.err;
     if (engine_info.err == ERR_NONE) begin
       status_word.halves = engine_info.halves;
@@ -544,7 +538,7 @@ module dzg_egress
     pack_out_data[1] = pack_wide[2*BEAT_W-1:BEAT_W];
     for (int h = 0; h < 2; h++) begin
       pack_out_tag[h] = info_q[h].tag;
-      pack_out_k[h]   = info_q[h].k;
+      pack_out_k[h]   = info_q[h].k[K_W-1:0];
     end
   end
 

@@ -256,7 +256,7 @@ module dzg_ingress
   always_comb begin
     head_desc           = '0;
     head_desc.tag       = head_hdr.tag;
-    head_desc.k         = head_hdr.k[K_W-1:0];
+    head_desc.k         = head_hdr.k;
     head_desc.fill      = head_hdr.fill[FILL_W-1:0];
     head_desc.f1        = head_hdr.f1[QPP_W-1:0];
     head_desc.f2        = head_hdr.f2[QPP_W-1:0];
@@ -264,7 +264,7 @@ module dzg_ingress
     head_desc.alg       = head_hdr.alg;
     head_desc.crc_sel   = head_hdr.crc_sel;
     head_desc.stop_mode = head_hdr.stop_mode;
-    head_desc.crc_poly  = head_bad_k ? CRC_W'(head_hdr.k) : fifo_head.poly;
+    head_desc.crc_poly  = fifo_head.poly;
     head_desc.err       = head_hdr_err;
     head_desc.llr_half  = fifo_head.half;
   end

@@ -94,7 +94,7 @@ module dzg_iterctl
     if (!rst_n) begin
       next_geom <= '0;
     end else if (next_valid && !next_geom_valid) begin
-      next_geom <= geom_of_k(next_desc.k);
+      next_geom <= geom_of_k(next_desc.k[K_W-1:0]);
     end
   end
 
@@ -384,7 +384,7 @@ module dzg_iterctl
 
   assign iterctl_qpp_f1    = job_desc.f1;
   assign iterctl_qpp_f2    = job_desc.f2;
-  assign iterctl_qpp_k     = job_desc.k;
+  assign iterctl_qpp_k     = job_desc.k[K_W-1:0];
   assign iterctl_qpp_geom  = job_geom;
   assign iterctl_tail_half = job_desc.llr_half;
 

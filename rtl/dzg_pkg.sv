@@ -164,11 +164,10 @@ package dzg_pkg;
   // Job descriptor and geometry
   // ===========================================================================
 
-  // A job rejected with ERR_K runs no CRC, so its crc_poly carries the whole
-  // K field of the header instead. k keeps only the low K_W bits.
+  // k is the whole header field, so that a rejected job reports it
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [K_W-1:0]     k;
+    logic [TAG_W-1:0]     tag;
+    logic [K_FIELD_W-1:0] k;
     logic [FILL_W-1:0]  fill;
     logic [QPP_W-1:0]   f1;
     logic [QPP_W-1:0]   f2;
@@ -189,8 +188,8 @@ package dzg_pkg;
   } geom_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [K_W-1:0]     k;
+    logic [TAG_W-1:0]     tag;
+    logic [K_FIELD_W-1:0] k;
     logic [FILL_W-1:0]  fill;
     logic [HALF_W-1:0]  halves;
     crc_sel_e           crc_sel;

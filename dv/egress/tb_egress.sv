@@ -305,11 +305,11 @@ module tb;
 
     job                 = '0;
     job.tag             = TAG_W'(tag);
-    job.k               = K_W'(k);
+    job.k               = K_FIELD_W'(k);
     job.fill            = FILL_W'(fill);
     job.halves          = HALF_W'(halves);
     job.crc_sel         = crc_sel_e'(crc_sel);
-    job.crc_poly        = (err == int'(ERR_K)) ? CRC_W'(k & 16'hFFFF) : poly;
+    job.crc_poly        = poly;
     job.err             = err_e'(err);
     job.hb_half         = 1'(half);
     iterctl_egress_done = 1'b1;

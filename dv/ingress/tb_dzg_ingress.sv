@@ -473,9 +473,8 @@ module tb;
 
     // a K error carries the whole header field for the status beat
     if (job.err == int'(ERR_K)) begin
-      if (got.k != K_W'(job.k)) fail($sformatf("job %0d k %0d", job.id, got.k));
-      if (got.crc_poly != CRC_W'(job.k & 16'hFFFF)) begin
-        fail($sformatf("job %0d K field %h, expected %h", job.id, got.crc_poly, 16'(job.k)));
+      if (got.k != K_FIELD_W'(job.k)) begin
+        fail($sformatf("job %0d K field %h, expected %h", job.id, got.k, 16'(job.k)));
       end
     end
 

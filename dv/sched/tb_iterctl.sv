@@ -379,7 +379,7 @@ module tb;
     desc_t d;
     d           = '0;
     d.tag       = TAG_W'(16'h1000 + n);
-    d.k         = K_W'(legal_k[$urandom_range(0, legal_k.size()-1)]);
+    d.k         = K_FIELD_W'(legal_k[$urandom_range(0, legal_k.size()-1)]);
     d.fill      = FILL_W'($urandom_range(0, 31));
     d.f1        = QPP_W'(1);
     d.f2        = QPP_W'(radical(int'(d.k)));
@@ -417,7 +417,7 @@ module tb;
     for (int n = 0; n < 4; n++) begin
       desc_t d;
       d           = random_desc(100 + n);
-      d.k         = K_W'(6144);
+      d.k         = K_FIELD_W'(6144);
       d.f2        = QPP_W'(radical(6144));
       d.max_iter  = ITER_W'(6);
       d.stop_mode = STOP_OFF;
