@@ -43,50 +43,51 @@ Variant = dzg_model.Variant
 SPEC    = dzg_model.SPEC
 EXT_15  = Variant(ext_mult=15, ext_shift=4)
 NII_8   = Variant(bnd_min=-128, bnd_max=127, known=-128)
-ACQ_4   = Variant(seg_acq=4)
-ACQ_6   = Variant(seg_acq=6)
-ACQ_8   = Variant(seg_acq=8)
 
-Schedule    = dzg_model.Schedule
-STREAM      = Schedule()
-ACQ_8_SCHED = Schedule(seg_acq=8)
-OPPOSITE    = Schedule(forms=("opposite",))
-MIRROR      = Schedule(forms=("mirror",))
-ALTERNATE   = Schedule(forms=("opposite", "mirror"))
-OPP_ACQ_6   = Schedule(forms=("opposite",), stream_acq=6, fixup=9, short_last=True)
-OPP_ACQ_8   = Schedule(forms=("opposite",), stream_acq=8, fixup=7, short_last=True)
+Schedule  = dzg_model.Schedule
+MIRROR    = dzg_model.SCHEDULE
+PREVIOUS  = dzg_model.PREVIOUS
+PREV_ACQ  = {n: Schedule(forms=("previous",), seg_acq=n) for n in (4, 6, 8)}
+OPPOSITE  = Schedule(forms=("opposite",))
+ALTERNATE = Schedule(forms=("opposite", "mirror"))
+OPP_ACQ_6 = Schedule(forms=("opposite",), stream_acq=6, fixup=9, short_last=True)
+OPP_ACQ_8 = Schedule(forms=("opposite",), stream_acq=8, fixup=7, short_last=True)
 
-# name: (kind, alg, channel scale, workers, variant or schedule)
+# name: (kind, alg, channel scale, workers, variant, schedule)
 DECODERS = {
-    "float Log-MAP":            ("float",       0,  1.0,  0, SPEC),
-    "Log-MAP":                  ("fixed",       0,  1.0, 32, SPEC),
-    "Log-MAP scale 0.5":        ("fixed",       0,  0.5, 32, SPEC),
-    "Log-MAP scale 0.75":       ("fixed",       0, 0.75, 32, SPEC),
-    "Log-MAP scale 1.25":       ("fixed",       0, 1.25, 32, SPEC),
-    "Log-MAP scale 1.5":        ("fixed",       0,  1.5, 32, SPEC),
-    "max-log-MAP":              ("fixed",       1,  1.0, 32, SPEC),
-    "Log-MAP 8 workers":        ("fixed",       0,  1.0,  8, SPEC),
-    "Log-MAP 1 worker":         ("fixed",       0,  1.0,  1, SPEC),
-    "Log-MAP E 15/16":          ("fixed",       0,  1.0, 32, EXT_15),
-    "Log-MAP NII 8 bits":       ("fixed",       0,  1.0, 32, NII_8),
-    "Log-MAP acq 4":            ("fixed",       0,  1.0, 32, ACQ_4),
-    "Log-MAP acq 6":            ("fixed",       0,  1.0, 32, ACQ_6),
-    "Log-MAP acq 6 8 workers":  ("fixed",       0,  1.0,  8, ACQ_6),
-    "Log-MAP acq 6 1 worker":   ("fixed",       0,  1.0,  1, ACQ_6),
-    "Log-MAP 16 workers":       ("fixed",       0,  1.0, 16, SPEC),
-    "Log-MAP acq 6 16 workers": ("fixed",       0,  1.0, 16, ACQ_6),
-    "Log-MAP acq 8":            ("fixed",       0,  1.0, 32, ACQ_8),
-    "float schedule":           ("sched float", 0,  1.0, 32, STREAM),
-    "float schedule 1 worker":  ("sched float", 0,  1.0,  1, STREAM),
-    "float acq 8":              ("sched float", 0,  1.0, 32, ACQ_8_SCHED),
-    "float opposite":           ("sched float", 0,  1.0, 32, OPPOSITE),
-    "float alternating":        ("sched float", 0,  1.0, 32, ALTERNATE),
-    "Log-MAP opposite":         ("sched",       0,  1.0, 32, OPPOSITE),
-    "Log-MAP mirror":           ("sched",       0,  1.0, 32, MIRROR),
-    "Log-MAP alternating":      ("sched",       0,  1.0, 32, ALTERNATE),
-    "Log-MAP opposite acq 6":   ("sched",       0,  1.0, 32, OPP_ACQ_6),
-    "Log-MAP opposite acq 8":   ("sched",       0,  1.0, 32, OPP_ACQ_8),
-    "float opposite acq 6":     ("sched float", 0,  1.0, 32, OPP_ACQ_6),
+    "float Log-MAP":                ("float", 0,  1.0,  0, SPEC,   MIRROR),
+    "Log-MAP":                      ("fixed", 0,  1.0, 32, SPEC,   MIRROR),
+    "Log-MAP 16 workers":           ("fixed", 0,  1.0, 16, SPEC,   MIRROR),
+    "Log-MAP 8 workers":            ("fixed", 0,  1.0,  8, SPEC,   MIRROR),
+    "Log-MAP 1 worker":             ("fixed", 0,  1.0,  1, SPEC,   MIRROR),
+    "Log-MAP scale 0.5":            ("fixed", 0,  0.5, 32, SPEC,   MIRROR),
+    "Log-MAP scale 0.75":           ("fixed", 0, 0.75, 32, SPEC,   MIRROR),
+    "Log-MAP scale 1.25":           ("fixed", 0, 1.25, 32, SPEC,   MIRROR),
+    "Log-MAP scale 1.5":            ("fixed", 0,  1.5, 32, SPEC,   MIRROR),
+    "max-log-MAP":                  ("fixed", 1,  1.0, 32, SPEC,   MIRROR),
+    "Log-MAP E 15/16":              ("fixed", 0,  1.0, 32, EXT_15, MIRROR),
+    "Log-MAP NII 8 bits":           ("fixed", 0,  1.0, 32, NII_8,  MIRROR),
+    "float mirror":                 ("sched", 0,  1.0, 32, SPEC,   MIRROR),
+    "previous":                     ("fixed", 0,  1.0, 32, SPEC,   PREVIOUS),
+    "previous 16 workers":          ("fixed", 0,  1.0, 16, SPEC,   PREVIOUS),
+    "previous 8 workers":           ("fixed", 0,  1.0,  8, SPEC,   PREVIOUS),
+    "previous 1 worker":            ("fixed", 0,  1.0,  1, SPEC,   PREVIOUS),
+    "previous acq 4":               ("fixed", 0,  1.0, 32, SPEC,   PREV_ACQ[4]),
+    "previous acq 6":               ("fixed", 0,  1.0, 32, SPEC,   PREV_ACQ[6]),
+    "previous acq 6 16 workers":    ("fixed", 0,  1.0, 16, SPEC,   PREV_ACQ[6]),
+    "previous acq 6 8 workers":     ("fixed", 0,  1.0,  8, SPEC,   PREV_ACQ[6]),
+    "previous acq 6 1 worker":      ("fixed", 0,  1.0,  1, SPEC,   PREV_ACQ[6]),
+    "previous acq 8":               ("fixed", 0,  1.0, 32, SPEC,   PREV_ACQ[8]),
+    "float previous":               ("sched", 0,  1.0, 32, SPEC,   PREVIOUS),
+    "float previous 1 worker":      ("sched", 0,  1.0,  1, SPEC,   PREVIOUS),
+    "float previous acq 8":         ("sched", 0,  1.0, 32, SPEC,   PREV_ACQ[8]),
+    "Log-MAP opposite":             ("fixed", 0,  1.0, 32, SPEC,   OPPOSITE),
+    "Log-MAP alternating":          ("fixed", 0,  1.0, 32, SPEC,   ALTERNATE),
+    "Log-MAP opposite acq 6":       ("fixed", 0,  1.0, 32, SPEC,   OPP_ACQ_6),
+    "Log-MAP opposite acq 8":       ("fixed", 0,  1.0, 32, SPEC,   OPP_ACQ_8),
+    "float opposite":               ("sched", 0,  1.0, 32, SPEC,   OPPOSITE),
+    "float alternating":            ("sched", 0,  1.0, 32, SPEC,   ALTERNATE),
+    "float opposite acq 6":         ("sched", 0,  1.0, 32, SPEC,   OPP_ACQ_6),
 }
 DEFAULT = list(DECODERS)
 QUICK = ["float Log-MAP", "Log-MAP"]
@@ -107,20 +108,14 @@ def blocks(point, ebn0_db, count):
 
 
 def decode(name, llr, probe=None):
-    kind, alg, scale, workers, variant = DECODERS[name]
+    kind, alg, scale, workers, variant, schedule = DECODERS[name]
     if kind == "float":
         return dzg_float.decode(llr, K, F1, F2, ITERATIONS)
-    if kind == "sched float":
-        return dzg_sched_float.decode(llr, K, F1, F2, ITERATIONS, variant, workers)
-    q = lte.quantize(llr, scale)
     if kind == "sched":
-        arith = dzg_model.FixedArithmetic(alg)
-        for _, hard in dzg_model.sched_iterate(q, K, F1, F2, 2 * ITERATIONS, arith,
-                                               variant, workers, probe):
-            pass
-        return hard
+        return dzg_sched_float.decode(llr, K, F1, F2, ITERATIONS, schedule, workers)
+    q = lte.quantize(llr, scale)
     for _, hard in dzg_model.iterate(q, K, 0, F1, F2, alg, 2 * ITERATIONS,
-                                     workers, variant, probe):
+                                     workers, variant, probe, schedule):
         pass
     return hard
 
@@ -211,8 +206,8 @@ def job_model_checks(names, count, blocks_per_decoder=2):
     p = QUICK_POINTS[1]
     bits, llr = blocks(p, POINTS[p], count)
     for n in names:
-        kind, alg, scale, workers, variant = DECODERS[n]
-        if kind != "fixed" or variant != SPEC:
+        kind, alg, scale, workers, variant, schedule = DECODERS[n]
+        if kind != "fixed" or variant != SPEC or schedule != MIRROR:
             continue
         q = lte.quantize(llr, scale)
         hard = decode(n, llr)
@@ -224,32 +219,6 @@ def job_model_checks(names, count, blocks_per_decoder=2):
             if res.bits != hard[b].astype(int).tolist():
                 failures.append("%s: block %d of decode_job differs from the batch run"
                                 % (n, b))
-    return failures
-
-def schedule_checks(count=4):
-    """Failures of the study schedule core against the model and the float
-    full-block decoder."""
-    failures = []
-    p = QUICK_POINTS[1]
-    bits, llr = blocks(p, POINTS[p], count)
-    q = lte.quantize(llr, 1.0)
-    for workers, variant, schedule in ((32, SPEC, STREAM), (8, SPEC, STREAM),
-                                       (32, ACQ_8, ACQ_8_SCHED)):
-        spec = [h.copy() for _, h in dzg_model.iterate(
-            q, K, 0, F1, F2, 0, 2 * ITERATIONS, workers, variant)]
-        core = [h.copy() for _, h in dzg_model.sched_iterate(
-            q, K, F1, F2, 2 * ITERATIONS, dzg_model.FixedArithmetic(0),
-            schedule, workers)]
-        if not all(np.array_equal(a, b) for a, b in zip(spec, core)):
-            failures.append("schedule core differs from the model, %d workers, %s"
-                            % (workers, schedule))
-
-    # one worker with opposite streams and whole-segment windows is exact
-    whole = Schedule(forms=("opposite",), win_len=K)
-    hard = dzg_sched_float.decode(llr, K, F1, F2, ITERATIONS, whole, 1)
-    full = dzg_float.decode(llr, K, F1, F2, ITERATIONS)
-    if not np.array_equal(hard, full):
-        failures.append("float opposite streams on one worker differ from full-block")
     return failures
 
 # =============================================================================
@@ -322,7 +291,7 @@ def main():
     # longest tasks first keeps the pool busy to the end
     start = time.time()
     work = sorted(((n, p, count) for n in names for p in points),
-                  key=lambda w: (DECODERS[w[0]][0] == "fixed", DECODERS[w[0]][3]))
+                  key=lambda w: (DECODERS[w[0]][3], DECODERS[w[0]][0] == "fixed"))
     counts = {n: [0] * len(POINTS) for n in names}
     spreads = {n: 0 for n in names}
     cpu = 0.0
@@ -340,7 +309,7 @@ def main():
     width = max(len(n) for n in names) + 2
     lines = ["", "largest state-metric spread (at most %d)" % SPREAD_MAX]
     for n in names:
-        if DECODERS[n][0] in ("fixed", "sched"):
+        if DECODERS[n][0] == "fixed":
             lines.append("%-*s %d" % (width, n, spreads[n]))
             if spreads[n] > SPREAD_MAX:
                 failures.append("%s: state-metric spread %d" % (n, spreads[n]))
@@ -349,7 +318,6 @@ def main():
     if args.quick:
         failures += quick_checks(counts, count)
         failures += job_model_checks(names, count)
-        failures += schedule_checks()
     elif MAIN in names and REFERENCE in names:
         text += "\n\n" + verdict
         if not met:

@@ -2,8 +2,6 @@
 # dzg_model.py : bit-exact transaction model of the turbo decoder
 # =============================================================================
 
-import functools
-import math
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -144,11 +142,11 @@ def tail_vector(tails6, known=KNOWN, low=NII_MIN, high=NII_MAX):
     return np.clip(beta, low, high)
 
 # =============================================================================
-# Study variants
+# Arithmetic options
 # =============================================================================
 
-# Options of the accuracy study. SPEC is the specified decoder and the default
-# everywhere, and no other variant is in the RTL.
+# Options of the accuracy study. SPEC is the specified arithmetic and the
+# default everywhere, and no other variant is in the RTL.
 
 @dataclass(frozen=True)
 class Variant:
@@ -160,15 +158,14 @@ class Variant:
     bnd_min:   int = NII_MIN
     bnd_max:   int = NII_MAX
     known:     int = NII_MIN    # entries 1 to 7 of the known-state vector
-    seg_acq:   int = 0          # segment ends acquired over L steps, 0 off
 
 
 SPEC = Variant()
 
 
-def handed(v, variant):
-    """Boundary vector handed to the next iteration under a variant."""
-    if variant is SPEC or variant == SPEC:
+def handed(v, variant=SPEC):
+    """Boundary vector handed between passes under a variant."""
+    if variant == SPEC:
         return boundary(v)
     v = np.asarray(v, dtype=np.int32)
     v = v - v[..., :1]
@@ -180,409 +177,19 @@ def handed(v, variant):
 def spread(v):
     return int(np.max(v.max(axis=-1) - v.min(axis=-1))) if v.size else 0
 
-# =============================================================================
-# Geometry
-# =============================================================================
-
-def workers(k, nw=NW_MAX):
-    n = 1
-    while 2 * n <= min(nw, NW_MAX) and k % (2 * n) == 0 and k // (2 * n) >= 32:
-        n *= 2
-    return n
-
-
-def windows(length):
-    count = -(-length // WIN_LEN)
-    return [length - WIN_LEN * (count - 1)] + [WIN_LEN] * (count - 1)
-
-
-@dataclass(frozen=True)
-class Geometry:
-    k: int
-    n: int
-    w: int
-    s0: int
-    s1: int
-
-
-def geometry(k, nw=NW_MAX):
-    n = workers(k, nw)
-    w = k // n
-    return Geometry(k, n, w, (w + 1) // 2, w // 2)
-
-
-@functools.lru_cache(maxsize=None)
-def _layout(w):
-    """Index maps of one sub-block of W steps.
-
-    The forward pass runs both segments side by side over S0 slots, with
-    segment 1 padded at its end. The backward pass runs every window of both
-    segments side by side: each segment is padded at its start to C chunks of
-    16 steps, so that every window other than the first fills one chunk and
-    the first ends a chunk. Padding reads index W, which holds zero.
-    """
-    s0, s1 = (w + 1) // 2, w // 2
-    chunks = -(-s0 // WIN_LEN)
-    padded = chunks * WIN_LEN
-    seg_len = (s0, s1)
-    seg_off = (0, s0)
-
-    fwd = np.full((2, s0), w, dtype=np.int32)
-    bwd = np.full((2, padded), w, dtype=np.int32)
-    for s in range(2):
-        fwd[s, :seg_len[s]] = seg_off[s] + np.arange(seg_len[s])
-        bwd[s, padded - seg_len[s]:] = seg_off[s] + np.arange(seg_len[s])
-
-    # per step: forward slot and flat index of beta(k + 1) in (2, C, 17)
-    alpha_at = np.zeros(w, dtype=np.int32)
-    beta_at = np.zeros(w, dtype=np.int32)
-    for t in range(w):
-        s = 0 if t < s0 else 1
-        q = t - seg_off[s]
-        p = padded - seg_len[s] + q
-        alpha_at[t] = s * (s0 + 1) + q
-        beta_at[t] = (s * chunks + p // WIN_LEN) * (WIN_LEN + 1) + p % WIN_LEN + 1
-
-    # segment start in the backward layout, first real window chunk
-    start_chunk = np.zeros(2, dtype=np.int32)
-    start_pos = np.zeros(2, dtype=np.int32)
-    first_chunk = np.zeros(2, dtype=np.int32)
-    for s in range(2):
-        p = padded - seg_len[s]
-        start_chunk[s], start_pos[s] = divmod(p, WIN_LEN)
-        first_chunk[s] = chunks - len(windows(seg_len[s]))
-
-    # NII key (b + 1, sub-block step) of every chunk that is an inner window
-    nii_keys = {}
-    for s in range(2):
-        for c in range(first_chunk[s] + 1, chunks):
-            b = seg_off[s] + c * WIN_LEN - (padded - seg_len[s])
-            nii_keys[(s, c)] = b + 1
-    nii_mask = np.zeros((2, chunks), dtype=bool)
-    for (s, c) in nii_keys:
-        nii_mask[s, c] = True
-
-    return dict(s0=s0, s1=s1, chunks=chunks, padded=padded, seg_len=seg_len,
-                fwd=fwd, bwd=bwd, alpha_at=alpha_at, beta_at=beta_at,
-                start_chunk=start_chunk, start_pos=start_pos,
-                nii_keys=nii_keys, nii_mask=nii_mask)
-
-# =============================================================================
-# Vectorized half-iteration core
-# =============================================================================
-
-def half_core(ls, lp, la, alg, alpha_in, beta_in, nii_in, variant=SPEC,
-              probe=None):
-    """One half-iteration of every worker of a batch.
-
-    ls, lp, la: (B, N, W) step inputs of each worker in step order.
-    alpha_in, beta_in: (B, N, 2, 8) start vectors per segment (alpha at the
-    segment start, beta at the segment end).
-    nii_in: (B, N, 2, C, 8) previous-iteration beta(b + 1) per chunk.
-    Returns e, hard, le (B, N, W), alpha_end, beta_start (B, N, 2, 8) and
-    nii_out (B, N, 2, C, 8) as boundary vectors.
-    When probe is a dict, the largest state-metric spread seen is kept in
-    probe["spread"], and under variant.seg_acq = L the beta L steps into each
-    segment in probe["beta_into"].
-    """
-    b_, n_, w = ls.shape
-    lay = _layout(w)
-    s0, chunks = lay["s0"], lay["chunks"]
-
-    g0 = ls + la
-    g0z = np.concatenate([g0, np.zeros((b_, n_, 1), np.int32)], axis=2)
-    lpz = np.concatenate([lp, np.zeros((b_, n_, 1), np.int32)], axis=2)
-
-    # forward pass, both segments side by side
-    g0f = g0z[:, :, lay["fwd"]]
-    lpf = lpz[:, :, lay["fwd"]]
-    alpha = np.empty((b_, n_, 2, s0 + 1, STATES), np.int32)
-    alpha[:, :, :, 0] = alpha_in
-    for q in range(s0):
-        alpha[:, :, :, q + 1] = alpha_step(alpha[:, :, :, q], g0f[..., q],
-                                           lpf[..., q], alg)
-    alpha_end = np.stack([handed(alpha[:, :, 0, lay["s0"]], variant),
-                          handed(alpha[:, :, 1, lay["s1"]], variant)], axis=2)
-
-    # window start values: segment end or acquisition step
-    g0b = g0z[:, :, lay["bwd"]].reshape(b_, n_, 2, chunks, WIN_LEN)
-    lpb = lpz[:, :, lay["bwd"]].reshape(b_, n_, 2, chunks, WIN_LEN)
-    beta = np.empty((b_, n_, 2, chunks, WIN_LEN + 1, STATES), np.int32)
-    beta[:, :, :, chunks - 1, WIN_LEN] = beta_in
-    if chunks > 1:
-        beta[:, :, :, :chunks - 1, WIN_LEN] = beta_step(
-            nii_in[:, :, :, 1:], g0b[:, :, :, 1:, 0], lpb[:, :, :, 1:, 0], alg)
-
-    # backward pass, all windows side by side
-    for pos in range(WIN_LEN - 1, -1, -1):
-        beta[:, :, :, :, pos] = beta_step(beta[:, :, :, :, pos + 1],
-                                          g0b[..., pos], lpb[..., pos], alg)
-
-    beta_start = np.stack(
-        [handed(beta[:, :, s, lay["start_chunk"][s], lay["start_pos"][s]],
-                variant)
-         for s in range(2)], axis=2)
-    nii_out = np.where(lay["nii_mask"][None, None, :, :, None],
-                       handed(beta[:, :, :, :, 1], variant), 0)
-
-    if probe is not None:
-        probe["spread"] = max(probe.get("spread", 0), spread(alpha), spread(beta))
-        if variant.seg_acq:
-            # beta(k) from the backward pass over step k, not the start value
-            # of the window before
-            flat = []
-            for start, length in zip((0, s0), lay["seg_len"]):
-                k = start + variant.seg_acq
-                if k < start + length:
-                    flat.append(lay["beta_at"][k] - 1)
-                else:
-                    flat.append(lay["beta_at"][start + length - 1])
-            into = beta.reshape(b_, n_, -1, STATES)[:, :, flat]
-            probe["beta_into"] = handed(into, variant)
-
-    # step outputs
-    alpha_k = alpha.reshape(b_, n_, -1, STATES)[:, :, lay["alpha_at"]]
-    beta_k1 = beta.reshape(b_, n_, -1, STATES)[:, :, lay["beta_at"]]
-    alpha_k = alpha_k - alpha_k[..., :1]
-    beta_k1 = beta_k1 - beta_k1[..., :1]
-    m = []
-    for u in range(2):
-        terms = alpha_k + CZ[:, u] * lp[..., None] + beta_k1[..., NEXT[:, u]]
-        m.append(llr_tree(terms, alg))
-    le = m[0] - m[1]
-    hard = (le + ls + la) < 0
-    e = extrinsic(le, alg, variant)
-    return e, hard, le, alpha_end, beta_start, nii_out
-
-# =============================================================================
-# Worker-level interface
-# =============================================================================
-
-@dataclass
-class WorkerOut:
-    e: list
-    hard: list
-    le: list
-    alpha_end: list
-    beta_start: list
-    nii: dict
-
-
-def worker_pass(ls, lp, la, alg, alpha_in, beta_in, nii=None,
-                first_of_code=False, first_worker=False, last_worker=False):
-    """One worker's half-iteration on one sub-block of W = len(ls) steps.
-
-    Inputs, all integers:
-      ls, lp, la      Ls, Lp and La of steps t = 0 to W - 1 of the sub-block,
-                      in step order (for D2 already gathered through the
-                      interleaver), Ls and Lp in -31..31, La in -63..63.
-      alg             0 Log-MAP, 1 scaled max-log-MAP.
-      alpha_in        (alpha at the start of segment 0, alpha at the start of
-                      segment 1): the known-state vector for worker 0, else
-                      worker i - 1's alpha at the end of its segment 1 from
-                      the previous iteration; and this worker's own alpha at
-                      the end of its segment 0 from the previous iteration.
-      beta_in         (beta at the end of segment 0, beta at the end of
-                      segment 1): this worker's own beta at the start of its
-                      segment 1 from the previous iteration; and worker
-                      i + 1's beta at the start of its segment 0 from the
-                      previous iteration, or the tail vector for the last
-                      worker.
-      nii             Previous-iteration inner-window vectors, a dict from the
-                      sub-block step index b + 1 (b the first step of a window
-                      other than the first of its segment) to an 8-entry
-                      boundary vector. Missing keys read as uniform.
-      first_of_code   First half-iteration of this decoder. Every
-                      previous-iteration value is then replaced by the uniform
-                      vector: all of nii, alpha_in[1], beta_in[0], alpha_in[0]
-                      unless first_worker and beta_in[1] unless last_worker.
-      first_worker,   Mark alpha_in[0] as the known-state vector and
-      last_worker     beta_in[1] as the tail vector, which are used as given.
-
-    The vectors are used exactly as given (8 entries, state 0 first).
-
-    Returns a WorkerOut with, per step t: e (the saturated and, for max-log,
-    scaled extrinsic), hard (1 when Le + Ls + La < 0) and le (raw Le); and
-    the vectors handed to the next half-iteration of this decoder, all as
-    boundary vectors: alpha_end (end of segment 0, end of segment 1),
-    beta_start (start of segment 0, start of segment 1) and nii (dict from
-    b + 1 to beta(b + 1) for every inner window).
-    """
-    w = len(ls)
-    lay = _layout(w)
-    chunks = lay["chunks"]
-
-    a_in = [np.asarray(v, np.int32) for v in alpha_in]
-    b_in = [np.asarray(v, np.int32) for v in beta_in]
-    nii = dict(nii or {})
-    if first_of_code:
-        nii = {}
-        a_in[1] = UNIFORM
-        b_in[0] = UNIFORM
-        if not first_worker:
-            a_in[0] = UNIFORM
-        if not last_worker:
-            b_in[1] = UNIFORM
-
-    nii_arr = np.zeros((1, 1, 2, chunks, STATES), np.int32)
-    for (s, c), key in lay["nii_keys"].items():
-        if key in nii:
-            nii_arr[0, 0, s, c] = np.asarray(nii[key], np.int32)
-
-    def steps(v):
-        return np.asarray(v, np.int32).reshape(1, 1, w)
-
-    e, hard, le, a_end, b_start, nii_out = half_core(
-        steps(ls), steps(lp), steps(la), alg,
-        np.stack(a_in)[None, None], np.stack(b_in)[None, None], nii_arr)
-
-    return WorkerOut(
-        e=e[0, 0].tolist(),
-        hard=hard[0, 0].astype(int).tolist(),
-        le=le[0, 0].tolist(),
-        alpha_end=[a_end[0, 0, s].tolist() for s in range(2)],
-        beta_start=[b_start[0, 0, s].tolist() for s in range(2)],
-        nii={key: nii_out[0, 0, s, c].tolist()
-             for (s, c), key in lay["nii_keys"].items()})
-
-# =============================================================================
-# Block decoding
-# =============================================================================
-
-def channel_values(llrs, k, fill):
-    """Saturated and filler-forced (ls, lp1, lp2, t1, t2) from (B, 3K + 12)."""
-    v = np.clip(np.asarray(llrs, np.int32), -LLR_MAX, LLR_MAX)
-    ls = v[:, :k].copy()
-    lp1 = v[:, k:2 * k].copy()
-    lp2 = v[:, 2 * k:3 * k].copy()
-    ls[:, :fill] = LLR_MAX
-    lp1[:, :fill] = LLR_MAX
-    return ls, lp1, lp2, v[:, 3 * k:3 * k + 6], v[:, 3 * k + 6:3 * k + 12]
-
-
-def iterate(llrs, k, fill, f1, f2, alg, halves, nw=NW_MAX, variant=SPEC,
-            probe=None):
-    """Yield (h, hard (B, K) bool) for h = 1 to halves over a batch of blocks.
-
-    variant and probe are for the accuracy study (see half_core).
-    """
-    if probe is None and variant.seg_acq:
-        probe = {}
-    llrs = np.atleast_2d(np.asarray(llrs, np.int32))
-    bsz = llrs.shape[0]
-    geo = geometry(k, nw)
-    n, w = geo.n, geo.w
-    chunks = _layout(w)["chunks"]
-    pi = np.array(lte.qpp(k, f1, f2), dtype=np.int32)
-
-    ls, lp1, lp2, t1, t2 = channel_values(llrs, k, fill)
-    known = np.array([0] + [variant.known] * (STATES - 1), dtype=np.int32)
-    tails = tuple(tail_vector(t, known, variant.bnd_min, variant.bnd_max)
-                  for t in (t1, t2))
-    ext = np.zeros((bsz, k), np.int32)
-    hard = np.zeros((bsz, k), bool)
-
-    # previous-iteration vectors per decoder, uniform before the first
-    prev = [dict(alpha_end=np.zeros((bsz, n, 2, STATES), np.int32),
-                 beta_start=np.zeros((bsz, n, 2, STATES), np.int32),
-                 beta_into=np.zeros((bsz, n, 2, STATES), np.int32),
-                 nii=np.zeros((bsz, n, 2, chunks, STATES), np.int32))
-            for _ in range(2)]
-
-    for h in range(1, halves + 1):
-        d = (h - 1) % 2
-        p = prev[d]
-
-        alpha_in = np.empty((bsz, n, 2, STATES), np.int32)
-        alpha_in[:, 0, 0] = known
-        alpha_in[:, 1:, 0] = p["alpha_end"][:, :-1, 1]
-        alpha_in[:, :, 1] = p["alpha_end"][:, :, 0]
-        beta_in = np.empty((bsz, n, 2, STATES), np.int32)
-        beta_in[:, :, 0] = p["beta_start"][:, :, 1]
-        beta_in[:, :-1, 1] = p["beta_start"][:, 1:, 0]
-        beta_in[:, -1, 1] = tails[d]
-
-        if d == 0:
-            step_ls, step_lp, step_la = ls, lp1, ext
-        else:
-            step_ls, step_lp, step_la = ls[:, pi], lp2, ext[:, pi]
-        shape = (bsz, n, w)
-        step_ls, step_lp, step_la = (v.reshape(shape)
-                                     for v in (step_ls, step_lp, step_la))
-
-        # segment ends start L steps into the next segment
-        if variant.seg_acq:
-            g0 = step_ls + step_la
-            own = p["beta_into"][:, :, 1]
-            right = p["beta_into"][:, 1:, 0]
-            for j in range(variant.seg_acq - 1, -1, -1):
-                own = beta_step(own, g0[:, :, geo.s0 + j], step_lp[:, :, geo.s0 + j], alg)
-                right = beta_step(right, g0[:, 1:, j], step_lp[:, 1:, j], alg)
-                probe["spread"] = max(probe.get("spread", 0), spread(own),
-                                      spread(right))
-            beta_in[:, :, 0] = own
-            beta_in[:, :-1, 1] = right
-
-        e, hd, _, a_end, b_start, nii_out = half_core(
-            step_ls, step_lp, step_la, alg, alpha_in, beta_in, p["nii"],
-            variant, probe)
-        prev[d] = dict(alpha_end=a_end, beta_start=b_start, nii=nii_out,
-                       beta_into=probe["beta_into"] if variant.seg_acq else None)
-
-        ext = ext.copy()
-        hard = hard.copy()
-        if d == 0:
-            ext[:] = e.reshape(bsz, k)
-            hard[:] = hd.reshape(bsz, k)
-        else:
-            ext[:, pi] = e.reshape(bsz, k)
-            hard[:, pi] = hd.reshape(bsz, k)
-        yield h, hard
-
-# =============================================================================
-# Schedule study
-# =============================================================================
-
-# Segment forms of the schedule study. An up segment streams alpha from its
-# start and runs windowed beta passes one window behind, a down segment
-# streams beta from its end and runs windowed alpha passes. Windows are laid
-# out from the stream start with the short window first in stream order.
-
-UP, DOWN = 0, 1
-
-FORMS = {
-    "spec":     (UP, UP),
-    "opposite": (UP, DOWN),
-    "mirror":   (DOWN, UP),
-    "reverse":  (DOWN, DOWN),
-}
-
-
-@dataclass(frozen=True)
-class Schedule:
-    forms:      tuple = ("spec",)  # per iteration of a decoder, in turn
-    seg_acq:    int   = 0          # prior segment ends acquired over L steps
-    win_len:    int   = WIN_LEN
-    stream_acq: int   = 0          # prior stream starts acquired over L steps
-    fixup:      int   = 0          # stream steps redone from the acquired start
-    short_last: bool  = False      # short window last in stream order
-
-    def windows(self, start, end, direction):
-        return stream_windows(start, end - start, direction, self.win_len,
-                              self.short_last)
-
 
 class FixedArithmetic:
     """Arithmetic of the interface specification, section 4."""
+
+    uniform = UNIFORM
 
     def __init__(self, alg, variant=SPEC):
         self.alg = alg
         self.variant = variant
         self.known = np.array([0] + [variant.known] * (STATES - 1), np.int32)
-        self.uniform = UNIFORM
 
-    def inputs(self, llrs, k):
-        return channel_values(llrs, k, 0)
+    def inputs(self, llrs, k, fill):
+        return channel_values(llrs, k, fill)
 
     def tail(self, tails6):
         return tail_vector(tails6, self.known, self.variant.bnd_min,
@@ -600,21 +207,104 @@ class FixedArithmetic:
     def handed(self, v):
         return handed(v, self.variant)
 
-    def outputs(self, alpha_k, beta_k1, ls, lp, la):
+    def llr(self, alpha_k, beta_k1, lp):
         alpha_k = alpha_k - alpha_k[..., :1]
         beta_k1 = beta_k1 - beta_k1[..., :1]
         m = []
         for u in range(2):
             terms = alpha_k + CZ[:, u] * lp[..., None] + beta_k1[..., NEXT[:, u]]
             m.append(llr_tree(terms, self.alg))
-        le = m[0] - m[1]
-        return extrinsic(le, self.alg, self.variant), (le + ls + la) < 0
+        return m[0] - m[1]
+
+    def extrinsic(self, le):
+        return extrinsic(le, self.alg, self.variant)
+
+
+def channel_values(llrs, k, fill):
+    """Saturated and filler-forced (ls, lp1, lp2, t1, t2) from (B, 3K + 12)."""
+    v = np.clip(np.asarray(llrs, np.int32), -LLR_MAX, LLR_MAX)
+    ls = v[:, :k].copy()
+    lp1 = v[:, k:2 * k].copy()
+    lp2 = v[:, 2 * k:3 * k].copy()
+    ls[:, :fill] = LLR_MAX
+    lp1[:, :fill] = LLR_MAX
+    return ls, lp1, lp2, v[:, 3 * k:3 * k + 6], v[:, 3 * k + 6:3 * k + 12]
+
+# =============================================================================
+# Geometry
+# =============================================================================
+
+def workers(k, nw=NW_MAX):
+    n = 1
+    while 2 * n <= min(nw, NW_MAX) and k % (2 * n) == 0 and k // (2 * n) >= 32:
+        n *= 2
+    return n
+
+
+def windows(length, win_len=WIN_LEN):
+    """Window lengths of a segment in stream order, short window first."""
+    count = -(-length // win_len)
+    return [length - win_len * (count - 1)] + [win_len] * (count - 1)
+
+
+@dataclass(frozen=True)
+class Geometry:
+    k: int
+    n: int
+    w: int
+    s0: int
+    s1: int
+
+
+def geometry(k, nw=NW_MAX):
+    n = workers(k, nw)
+    w = k // n
+    return Geometry(k, n, w, (w + 1) // 2, w // 2)
+
+
+def segments(w):
+    s0 = (w + 1) // 2
+    return ((0, s0), (s0, w))
+
+# =============================================================================
+# Schedules
+# =============================================================================
+
+# An up segment streams alpha from its start and runs windowed beta passes one
+# window behind, a down segment streams beta from its end and runs windowed
+# alpha passes. The mirror form is the specified decoder, the others are
+# study schedules.
+
+UP, DOWN = 0, 1
+
+FORMS = {
+    "mirror":   (DOWN, UP),
+    "previous": (UP, UP),
+    "opposite": (UP, DOWN),
+}
+
+
+@dataclass(frozen=True)
+class Schedule:
+    forms:      tuple = ("mirror",)  # per iteration of a decoder, in turn
+    seg_acq:    int   = 0            # prior segment ends acquired over L steps
+    win_len:    int   = WIN_LEN
+    stream_acq: int   = 0            # prior stream starts acquired over L steps
+    fixup:      int   = 0            # stream steps redone from the acquired start
+    short_last: bool  = False        # short window last in stream order
+
+    def windows(self, start, end, direction):
+        return stream_windows(start, end - start, direction, self.win_len,
+                              self.short_last)
+
+
+SCHEDULE = Schedule()
+PREVIOUS = Schedule(forms=("previous",))
 
 
 def stream_windows(start, length, direction, win_len=WIN_LEN, short_last=False):
     """Windows (lo, hi) of a segment in stream order."""
-    count = -(-length // win_len)
-    sizes = [length - win_len * (count - 1)] + [win_len] * (count - 1)
+    sizes = windows(length, win_len)
     if short_last:
         sizes.reverse()
     out = []
@@ -629,11 +319,6 @@ def stream_windows(start, length, direction, win_len=WIN_LEN, short_last=False):
             out.append((hi - size, hi))
             hi -= size
     return out
-
-
-def segments(w):
-    s0 = (w + 1) // 2
-    return ((0, s0), (s0, w))
 
 
 def needed(form, w, schedule):
@@ -670,20 +355,26 @@ def needed(form, w, schedule):
                     keys.add(("alpha", lo - 1))
     return keys
 
+# =============================================================================
+# Half-iteration core
+# =============================================================================
 
-def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
-               probe=None):
-    """One half-iteration of every worker under a schedule form.
+def half_iteration(arith, ls, lp, la, form, prev, edges, schedule, store,
+                   probe=None):
+    """One half-iteration of every worker of a batch under a schedule form.
 
     ls, lp, la: (B, N, W) step inputs. prev: dict of stored boundary vectors
     (B, N, 8) from the last half-iteration of this decoder, None in the first.
-    store: keys to hand to the next one. Returns e, hard (B, N, W) and the
-    stored dict. A probe dict keeps the largest state-metric spread.
+    edges: alpha at step 0 of worker 0 and beta at step W of worker N - 1.
+    store: keys to hand to the next one. Returns le, e, hard (B, N, W), the
+    stored dict and the handed stream ends (alpha at W, beta at 0). A probe
+    dict keeps the largest state-metric spread.
     """
     b_, n_, w = ls.shape
     dirs = FORMS[form]
     g0 = ls + la
     vec = (b_, n_, STATES)
+    left_edge, right_edge = edges
 
     def old(name, pos):
         if prev is None:
@@ -712,9 +403,9 @@ def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
     stream_start = []
     for s, (start, end) in enumerate(bounds):
         if dirs[s] == UP:
-            v = old("alpha", start) if start else from_left(old("alpha", w), arith.known)
+            v = old("alpha", start) if start else from_left(old("alpha", w), left_edge)
         else:
-            v = old("beta", end) if end < w else from_right(old("beta", 0), tail)
+            v = old("beta", end) if end < w else from_right(old("beta", 0), right_edge)
         stream_start.append(v)
 
     # streams
@@ -742,7 +433,7 @@ def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
             if dirs[s] == UP:
                 v = old("alpha", (start - span) % w)
                 if not start:
-                    v = from_left(v, arith.known)
+                    v = from_left(v, left_edge)
                 for k in range(start - span, start):
                     step_g0, step_lp = g0[:, :, k % w], lp[:, :, k % w]
                     if not start:
@@ -750,7 +441,7 @@ def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
                         step_lp = from_left(step_lp, 0)
                     v = arith.alpha_step(v, step_g0, step_lp)
                 if not start:
-                    v[:, 0] = arith.known
+                    v[:, 0] = left_edge
                 v = arith.handed(v)
                 for k in range(start, start + schedule.fixup):
                     alpha_k[:, :, k] = v
@@ -758,7 +449,7 @@ def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
             else:
                 v = old("beta", (end + span) % w)
                 if end == w:
-                    v = from_right(v, tail)
+                    v = from_right(v, right_edge)
                 for k in range(end + span - 1, end - 1, -1):
                     step_g0, step_lp = g0[:, :, k % w], lp[:, :, k % w]
                     if end == w:
@@ -766,7 +457,7 @@ def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
                         step_lp = from_right(step_lp, 0)
                     v = arith.beta_step(v, step_g0, step_lp)
                 if end == w:
-                    v[:, -1] = tail
+                    v[:, -1] = right_edge
                 v = arith.handed(v)
                 for k in range(end - 1, end - 1 - schedule.fixup, -1):
                     beta_k1[:, :, k] = v
@@ -780,11 +471,11 @@ def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
             if other == DOWN:
                 v = arith.handed(beta_at[:, :, end % w])
                 if end == w:
-                    v = from_right(v, tail)
+                    v = from_right(v, right_edge)
             elif schedule.seg_acq:
                 v = old("beta", (end + schedule.seg_acq) % w)
                 if end == w:
-                    v = from_right(v, tail)
+                    v = from_right(v, right_edge)
                 first = end % w
                 for j in range(schedule.seg_acq - 1, -1, -1):
                     step_g0, step_lp = g0[:, :, first + j], lp[:, :, first + j]
@@ -795,16 +486,16 @@ def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
                     if probe is not None:
                         probe["spread"] = max(probe.get("spread", 0), spread(v))
                 if end == w:
-                    v[:, -1] = tail
+                    v[:, -1] = right_edge
             else:
-                v = old("beta", end) if end < w else from_right(old("beta", 0), tail)
+                v = old("beta", end) if end < w else from_right(old("beta", 0), right_edge)
         else:
             if other == UP:
                 v = arith.handed(alpha_at[:, :, start if start else w])
                 if not start:
-                    v = from_left(v, arith.known)
+                    v = from_left(v, left_edge)
             else:
-                v = old("alpha", start) if start else from_left(old("alpha", w), arith.known)
+                v = old("alpha", start) if start else from_left(old("alpha", w), left_edge)
         window_start.append(v)
 
     # windowed passes, one acquisition step at every inner window end
@@ -830,31 +521,37 @@ def sched_half(arith, ls, lp, la, form, prev, tail, schedule, store,
                     v = arith.alpha_step(v, g0[:, :, k], lp[:, :, k])
                     alpha_at[:, :, k + 1] = v
 
-    e, hard = arith.outputs(alpha_k, beta_k1, ls, lp, la)
+    le = arith.llr(alpha_k, beta_k1, lp)
+    hard = (le + ls + la) < 0
     if probe is not None:
         probe["spread"] = max([probe.get("spread", 0)]
                               + [spread(v) for v in (alpha_k, beta_k1, alpha_at, beta_at)])
 
     # alpha(p) comes from the segment below p, beta(p) from the one above
+    ends = (arith.handed(alpha_at[:, :, w]), arith.handed(beta_at[:, :, 0]))
     stored = {}
     for name, pos in store:
         source = alpha_at if name == "alpha" else beta_at
         stored[(name, pos)] = arith.handed(source[:, :, pos])
-    return e, hard, stored
+    return le, arith.extrinsic(le), hard, stored, ends
 
+# =============================================================================
+# Block decoding
+# =============================================================================
 
-def sched_iterate(llrs, k, f1, f2, halves, arith, schedule=Schedule(),
+def sched_iterate(arith, llrs, k, fill, f1, f2, halves, schedule=SCHEDULE,
                   nw=NW_MAX, probe=None):
-    """Yield (h, hard (B, K) bool) under a study schedule, filler count 0."""
+    """Yield (h, hard (B, K) bool) for h = 1 to halves over a batch of blocks."""
     if schedule.seg_acq:
-        assert all(f == "spec" for f in schedule.forms)
-        assert schedule.seg_acq < WIN_LEN
-    bsz = np.atleast_2d(llrs).shape[0]
+        assert all(FORMS[f] == (UP, UP) for f in schedule.forms)
+    llrs = np.atleast_2d(llrs)
+    bsz = llrs.shape[0]
     geo = geometry(k, nw)
     n, w = geo.n, geo.w
+    assert schedule.seg_acq <= geo.s1
     pi = np.array(lte.qpp(k, f1, f2), dtype=np.int32)
 
-    ls, lp1, lp2, t1, t2 = arith.inputs(np.atleast_2d(llrs), k)
+    ls, lp1, lp2, t1, t2 = arith.inputs(llrs, k, fill)
     tails = (arith.tail(t1), arith.tail(t2))
     ext = arith.zeros((bsz, k))
     hard = np.zeros((bsz, k), bool)
@@ -873,8 +570,9 @@ def sched_iterate(llrs, k, f1, f2, halves, arith, schedule=Schedule(),
             step = (ls[:, pi], lp2, ext[:, pi])
         step = [v.reshape(bsz, n, w) for v in step]
 
-        e, hd, prev[d] = sched_half(arith, *step, form, prev[d], tails[d],
-                                    schedule, store, probe)
+        _, e, hd, prev[d], _ = half_iteration(
+            arith, *step, form, prev[d], (arith.known, tails[d]), schedule,
+            store, probe)
         ext = ext.copy()
         hard = hard.copy()
         if d == 0:
@@ -884,6 +582,121 @@ def sched_iterate(llrs, k, f1, f2, halves, arith, schedule=Schedule(),
             ext[:, pi] = e.reshape(bsz, k)
             hard[:, pi] = hd.reshape(bsz, k)
         yield h, hard
+
+
+def iterate(llrs, k, fill, f1, f2, alg, halves, nw=NW_MAX, variant=SPEC,
+            probe=None, schedule=SCHEDULE):
+    """Yield (h, hard (B, K) bool) of the fixed-point decoder.
+
+    variant, probe and schedule other than the default are for the accuracy
+    study.
+    """
+    llrs = np.asarray(llrs, np.int32)
+    return sched_iterate(FixedArithmetic(alg, variant), llrs, k, fill, f1, f2,
+                         halves, schedule, nw, probe)
+
+# =============================================================================
+# Worker-level interface
+# =============================================================================
+
+@dataclass
+class WorkerOut:
+    e: list
+    hard: list
+    le: list
+    alpha_mid: list
+    beta_mid: list
+    alpha_w: list
+    beta_0: list
+    nii: dict
+
+
+def worker_pass(ls, lp, la, alg, alpha_mid, beta_mid, alpha_0, beta_w,
+                nii=None, first_of_code=False, first_worker=False,
+                last_worker=False):
+    """One worker's half-iteration of the specified schedule.
+
+    Step t = 0 to W - 1 is the sub-block step, W = len(ls). Every vector has 8
+    integer entries, state 0 first, and is used exactly as given.
+
+      ls, lp, la      Ls, Lp and La of the steps in step order (for D2 already
+                      gathered through the interleaver), Ls and Lp in -31..31,
+                      La in -63..63.
+      alg             0 Log-MAP, 1 scaled max-log-MAP.
+      alpha_mid       alpha(S0) and beta(S0) of this worker from the previous
+      beta_mid        iteration of this decoder, which start the segment 1 and
+                      segment 0 streams.
+      alpha_0         alpha at step 0 of this half-iteration: worker i - 1's
+                      alpha_w. Ignored for worker 0, which starts from the
+                      known-state vector, so it may be None there.
+      beta_w          beta at step W of this half-iteration: worker i + 1's
+                      beta_0, or the decoder's tail vector for worker N - 1.
+      nii             Inner-window vectors from the previous iteration of this
+                      decoder, a dict keyed by (name, position):
+                      ("alpha", lo - 1) for every segment 0 window whose lowest
+                      step lo is not 0, and ("beta", hi + 1) for every segment
+                      1 window whose highest step hi is not W - 1 (hi + 1 is
+                      the first step of the next window). Every such key must
+                      be present, other keys are ignored.
+      first_of_code   First half-iteration of this decoder: alpha_mid,
+                      beta_mid and nii are ignored and read as the uniform
+                      vector. alpha_0 and beta_w are used as given.
+      first_worker    Worker 0.
+      last_worker     Worker N - 1.
+
+    Returns a WorkerOut with e (saturated and, for max-log-MAP, scaled
+    extrinsic), hard (1 when Le + Ls + La < 0) and le (raw Le) per step, and
+    these boundary vectors:
+
+      alpha_mid       alpha(S0) and beta(S0) for the next iteration of this
+      beta_mid        decoder.
+      alpha_w         alpha at step W handed to worker i + 1 in this
+                      half-iteration, None for worker N - 1.
+      beta_0          beta at step 0 handed to worker i - 1 in this
+                      half-iteration, None for worker 0.
+      nii             Inner-window vectors for the next iteration, keyed as
+                      the input.
+
+    alpha_w and beta_0 are the stream ends, so they depend on neither
+    alpha_0 nor beta_w.
+    """
+    w = len(ls)
+    s0 = (w + 1) // 2
+    form = SCHEDULE.forms[0]
+    store = needed(form, w, SCHEDULE)
+
+    def vector(v):
+        return np.asarray(v, np.int32).reshape(1, 1, STATES)
+
+    def steps(v):
+        return np.asarray(v, np.int32).reshape(1, 1, w)
+
+    prev = None
+    if not first_of_code:
+        given = dict(nii or {})
+        given[("alpha", s0)] = alpha_mid
+        given[("beta", s0)] = beta_mid
+        prev = {key: vector(given[key]) for key in store}
+    left = KNOWN if first_worker else vector(alpha_0)[0]
+    right = vector(beta_w)[0]
+
+    le, e, hard, stored, ends = half_iteration(
+        FixedArithmetic(alg), steps(ls), steps(lp), steps(la), form, prev,
+        (left, right), SCHEDULE, store)
+
+    def flat(v):
+        return v[0, 0].tolist()
+
+    return WorkerOut(
+        e=flat(e),
+        hard=hard[0, 0].astype(int).tolist(),
+        le=flat(le),
+        alpha_mid=flat(stored.pop(("alpha", s0))),
+        beta_mid=flat(stored.pop(("beta", s0))),
+        alpha_w=None if last_worker else flat(ends[0]),
+        beta_0=None if first_worker else flat(ends[1]),
+        nii={key: flat(v) for key, v in sorted(stored.items())})
+
 
 # =============================================================================
 # Jobs

@@ -27,10 +27,14 @@ class FloatArithmetic:
     known = np.array([0.0] + [NEG] * (STATES - 1))
     uniform = np.zeros(STATES)
 
-    def inputs(self, llrs, k):
+    def inputs(self, llrs, k, fill):
         v = np.asarray(llrs, dtype=float)
-        return (v[:, :k], v[:, k:2 * k], v[:, 2 * k:3 * k],
-                v[:, 3 * k:3 * k + 6], v[:, 3 * k + 6:3 * k + 12])
+        ls = v[:, :k].copy()
+        lp1 = v[:, k:2 * k].copy()
+        ls[:, :fill] = 1.0e3
+        lp1[:, :fill] = 1.0e3
+        return (ls, lp1, v[:, 2 * k:3 * k], v[:, 3 * k:3 * k + 6],
+                v[:, 3 * k + 6:3 * k + 12])
 
     def tail(self, tails6):
         return dzg_float.tail_beta(tails6)
@@ -53,23 +57,25 @@ class FloatArithmetic:
     def handed(self, v):
         return v - v.max(axis=-1, keepdims=True)
 
-    def outputs(self, alpha_k, beta_k1, ls, lp, la):
+    def llr(self, alpha_k, beta_k1, lp):
         m = []
         for u in range(2):
             terms = alpha_k + CZ[:, u] * lp[..., None] + beta_k1[..., NEXT[:, u]]
             top = terms.max(axis=-1, keepdims=True)
             m.append(top[..., 0] + np.log(np.exp(terms - top).sum(axis=-1)))
-        le = m[0] - m[1]
-        return le, (le + ls + la) < 0
+        return m[0] - m[1]
+
+    def extrinsic(self, le):
+        return le
 
 # =============================================================================
 # Decoder
 # =============================================================================
 
-def decode(llrs, k, f1, f2, iterations, schedule=dzg_model.Schedule(),
-           nw=dzg_model.NW_MAX):
+def decode(llrs, k, f1, f2, iterations, schedule=dzg_model.SCHEDULE,
+           nw=dzg_model.NW_MAX, fill=0):
     """Hard decisions (B, K) after full iterations from real LLRs."""
-    for _, hard in dzg_model.sched_iterate(llrs, k, f1, f2, 2 * iterations,
-                                           FloatArithmetic(), schedule, nw):
+    for _, hard in dzg_model.sched_iterate(FloatArithmetic(), llrs, k, fill,
+                                           f1, f2, 2 * iterations, schedule, nw):
         pass
     return hard

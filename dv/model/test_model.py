@@ -92,11 +92,22 @@ def ref_tail(t, opt=SPEC_OPT):
 
 
 def ref_windows(start, length):
+    """Windows (first step, length) from start upward, short window first."""
     count = -(-length // 16)
     first = length - 16 * (count - 1)
     wins = [(start, first)]
     for c in range(1, count):
         wins.append((start + first + 16 * (c - 1), 16))
+    return wins
+
+
+def ref_windows_down(end, length):
+    """Windows (first step, length) from end downward, short window first."""
+    count = -(-length // 16)
+    first = length - 16 * (count - 1)
+    wins = [(end - first, first)]
+    for c in range(1, count):
+        wins.append((end - first - 16 * c, 16))
     return wins
 
 
@@ -121,7 +132,137 @@ def ref_step_out(a, b, ls, la, lp, alg, ext=None):
     return e, hard
 
 
-def ref_worker(ls, lp, la, alg, a_in, b_in, nii, w, opt=SPEC_OPT):
+def ref_streams(ls, lp, la, alg, mid, w):
+    """Segment 1 alpha stream up from S0, segment 0 beta stream down from S0."""
+    s0 = (w + 1) // 2
+    alphas = {s0: mid[0]}
+    for t in range(s0, w):
+        alphas[t + 1] = ref_alpha_step(alphas[t], ls[t], la[t], lp[t], alg)
+    betas = {s0: mid[1]}
+    for t in range(s0 - 1, -1, -1):
+        betas[t] = ref_beta_step(betas[t + 1], ls[t], la[t], lp[t], alg)
+    return alphas, betas
+
+
+def ref_worker(ls, lp, la, alg, mid, fresh, nii, w, opt=SPEC_OPT, streams=None):
+    """One sub-block of the mirror schedule.
+
+    mid: previous alpha(S0), beta(S0). fresh: alpha(0), beta(W) of this
+    half-iteration. Returns e, hard, stored vectors and handed stream ends.
+    """
+    s0, s1 = (w + 1) // 2, w // 2
+    alphas, betas = streams or ref_streams(ls, lp, la, alg, mid, w)
+    uniform = [0] * 8
+    e = [0] * w
+    hard = [0] * w
+    stored = {}
+
+    # segment 0: windowed alpha, from the middle down
+    for wi, (lo, length) in enumerate(ref_windows_down(s0, s0)):
+        hi = lo + length
+        if lo == 0:
+            a = fresh[0]
+        else:
+            a = ref_alpha_step(nii.get(("alpha", lo - 1), uniform),
+                               ls[lo - 1], la[lo - 1], lp[lo - 1], alg)
+        for t in range(lo, hi):
+            e[t], hard[t] = ref_step_out(a, betas[t + 1], ls[t], la[t], lp[t],
+                                         alg, opt["ext"])
+            a = ref_alpha_step(a, ls[t], la[t], lp[t], alg)
+            if t + 1 == s0:
+                stored[("alpha", s0)] = ref_bnd(a, opt)
+            if wi > 0 and t + 1 == hi - 1:
+                stored[("alpha", hi - 1)] = ref_bnd(a, opt)
+
+    # segment 1: windowed beta, from the middle up
+    for wi, (lo, length) in enumerate(ref_windows(s0, s1)):
+        hi = lo + length
+        if hi == w:
+            b = fresh[1]
+        else:
+            b = ref_beta_step(nii.get(("beta", hi + 1), uniform),
+                              ls[hi], la[hi], lp[hi], alg)
+        for t in range(hi - 1, lo - 1, -1):
+            e[t], hard[t] = ref_step_out(alphas[t], b, ls[t], la[t], lp[t],
+                                         alg, opt["ext"])
+            b = ref_beta_step(b, ls[t], la[t], lp[t], alg)
+            if t == s0:
+                stored[("beta", s0)] = ref_bnd(b, opt)
+            if wi > 0 and t == lo + 1:
+                stored[("beta", lo + 1)] = ref_bnd(b, opt)
+
+    ends = (ref_bnd(alphas[w], opt), ref_bnd(betas[0], opt))
+    return e, hard, stored, ends
+
+
+def ref_setup(llrs, k, fill, f1, f2, nw, opt):
+    v = [sat(int(x), -31, 31) for x in llrs]
+    ls, lp1, lp2 = v[:k], v[k:2 * k], v[2 * k:3 * k]
+    for i in range(fill):
+        ls[i] = 31
+        lp1[i] = 31
+    tails = {1: ref_tail(v[3 * k:3 * k + 6], opt), 2: ref_tail(v[3 * k + 6:], opt)}
+    n = 1
+    while 2 * n <= min(nw, 32) and k % (2 * n) == 0 and k // (2 * n) >= 32:
+        n *= 2
+    pi = [(f1 * j + f2 * j * j) % k for j in range(k)]
+    return ls, lp1, lp2, tails, n, k // n, pi
+
+
+def ref_decode(llrs, k, fill, f1, f2, alg, halves, nw=32, opt=SPEC_OPT):
+    """Hard decisions of every half-iteration, as lists of K bits."""
+    ls, lp1, lp2, tails, n, w, pi = ref_setup(llrs, k, fill, f1, f2, nw, opt)
+    known = [0] + [opt["known"]] * 7
+    s0 = (w + 1) // 2
+    ext = [0] * k
+    hard_all = [0] * k
+    prev = {1: None, 2: None}
+    out = []
+    for h in range(1, halves + 1):
+        d = 1 if h % 2 else 2
+        p = prev[d]
+
+        def get(key, p=p):
+            return p[key] if p is not None else [0] * 8
+
+        def inputs(i):
+            pos = [i * w + t if d == 1 else pi[i * w + t] for t in range(w)]
+            s_lp = lp1[i * w:(i + 1) * w] if d == 1 else lp2[i * w:(i + 1) * w]
+            return pos, [ls[q] for q in pos], s_lp, [ext[q] for q in pos]
+
+        # streams of every worker first, their ends cross to the neighbours
+        mids, streams, ends = [], [], []
+        for i in range(n):
+            _, s_ls, s_lp, s_la = inputs(i)
+            mid = [get((i, "alpha", s0)), get((i, "beta", s0))]
+            alphas, betas = ref_streams(s_ls, s_lp, s_la, alg, mid, w)
+            mids.append(mid)
+            streams.append((alphas, betas))
+            ends.append((ref_bnd(alphas[w], opt), ref_bnd(betas[0], opt)))
+
+        cur = {}
+        new_ext = list(ext)
+        for i in range(n):
+            pos, s_ls, s_lp, s_la = inputs(i)
+            fresh = [known if i == 0 else ends[i - 1][0],
+                     tails[d] if i == n - 1 else ends[i + 1][1]]
+            nii = {key[1:]: val for key, val in (p or {}).items() if key[0] == i}
+            e, hd, stored, _ = ref_worker(s_ls, s_lp, s_la, alg, mids[i], fresh,
+                                          nii, w, opt, streams[i])
+            for t in range(w):
+                new_ext[pos[t]] = e[t]
+                hard_all[pos[t]] = hd[t]
+            for key, val in stored.items():
+                cur[(i,) + key] = val
+        ext = new_ext
+        prev[d] = cur
+        out.append(list(hard_all))
+    return out
+
+# Previous schedule: both segments stream alpha upward. It stays as a study
+# schedule, with the acquisition at segment ends as its option.
+
+def ref_worker_previous(ls, lp, la, alg, a_in, b_in, nii, w, opt=SPEC_OPT):
     """One sub-block; returns e, hard, stored vectors."""
     s0, s1 = (w + 1) // 2, w // 2
     segs = [(0, s0), (s0, s1)]
@@ -160,21 +301,10 @@ def ref_worker(ls, lp, la, alg, a_in, b_in, nii, w, opt=SPEC_OPT):
     return e, hard, stored
 
 
-def ref_decode(llrs, k, fill, f1, f2, alg, halves, nw=32, opt=SPEC_OPT):
-    """Hard decisions of every half-iteration, as lists of K bits."""
-    v = [sat(int(x), -31, 31) for x in llrs]
-    ls, lp1, lp2 = v[:k], v[k:2 * k], v[2 * k:3 * k]
-    for i in range(fill):
-        ls[i] = 31
-        lp1[i] = 31
-    tails = {1: ref_tail(v[3 * k:3 * k + 6], opt), 2: ref_tail(v[3 * k + 6:], opt)}
+def ref_decode_previous(llrs, k, fill, f1, f2, alg, halves, nw=32, opt=SPEC_OPT):
+    """Hard decisions of every half-iteration under the previous schedule."""
+    ls, lp1, lp2, tails, n, w, pi = ref_setup(llrs, k, fill, f1, f2, nw, opt)
     known = [0] + [opt["known"]] * 7
-    n = 1
-    while 2 * n <= min(nw, 32) and k % (2 * n) == 0 and k // (2 * n) >= 32:
-        n *= 2
-    w = k // n
-    pi = [(f1 * j + f2 * j * j) % k for j in range(k)]
-
     ext = [0] * k
     hard_all = [0] * k
     prev = {1: None, 2: None}
@@ -211,7 +341,8 @@ def ref_decode(llrs, k, fill, f1, f2, alg, halves, nw=32, opt=SPEC_OPT):
                     b_in[1] = acquire(get((i + 1, "binto", 0)), i + 1, 0)
             nii = {key[2]: val for key, val in (p or {}).items()
                    if key[0] == i and key[1] == "nii"}
-            e, hd, stored = ref_worker(s_ls, s_lp, s_la, alg, a_in, b_in, nii, w, opt)
+            e, hd, stored = ref_worker_previous(s_ls, s_lp, s_la, alg, a_in, b_in,
+                                                nii, w, opt)
             for t in range(w):
                 new_ext[pos[t]] = e[t]
                 hard_all[pos[t]] = hd[t]
@@ -376,11 +507,24 @@ def test_geometry():
     assert m.geometry(40) == m.Geometry(40, 1, 40, 20, 20)
     assert m.geometry(64) == m.Geometry(64, 2, 32, 16, 16)
     assert m.geometry(264) == m.Geometry(264, 8, 33, 17, 16)
+    assert m.geometry(6136) == m.Geometry(6136, 8, 767, 384, 383)
     assert m.geometry(6144) == m.Geometry(6144, 32, 192, 96, 96)
     assert m.geometry(6144, 8) == m.Geometry(6144, 8, 768, 384, 384)
     assert m.windows(17) == [1, 16]
     assert m.windows(16) == [16]
     assert m.windows(96) == [16] * 6
+
+
+def test_window_layout():
+    # segment 0 from the middle down, segment 1 from the middle up
+    assert m.SCHEDULE.windows(0, 17, m.DOWN) == [(16, 17), (0, 16)]
+    assert m.SCHEDULE.windows(17, 33, m.UP) == [(17, 33)]
+    assert m.SCHEDULE.windows(0, 20, m.DOWN) == [(16, 20), (0, 16)]
+    assert m.SCHEDULE.windows(20, 40, m.UP) == [(20, 24), (24, 40)]
+    assert m.SCHEDULE.windows(0, 384, m.DOWN)[:2] == [(368, 384), (352, 368)]
+    assert m.SCHEDULE.windows(384, 767, m.UP)[:2] == [(384, 399), (399, 415)]
+    assert m.needed("mirror", 40, m.SCHEDULE) == {
+        ("alpha", 20), ("beta", 20), ("alpha", 15), ("beta", 25)}
 
 # =============================================================================
 # Model against the scalar reference
@@ -412,26 +556,48 @@ def test_model_matches_scalar_reference(k, nw, alg, fill):
         assert hard[0].astype(int).tolist() == hards_ref[h - 1], "half %d" % h
 
 
-# study options: extrinsic scale, boundary range and known state, and
-# acquisition at segment ends, including L beyond a short first window
+@pytest.mark.parametrize("k,nw,alg,fill", [
+    (40, 32, 1, 5),
+    (264, 32, 0, 13),
+    (1032, 4, 1, 0),
+    (104, 1, 0, 0),
+])
+def test_previous_schedule_matches_scalar_reference(k, nw, alg, fill):
+    rng = np.random.default_rng(k + 7 * nw + alg)
+    job = make_job(rng, k, 0.0, fill=fill, alg=alg)
+    halves = 6
+    hards_ref = ref_decode_previous(job.llrs, k, fill, job.f1, job.f2, alg,
+                                    halves, nw)
+    for h, hard in m.iterate(np.array(job.llrs)[None], k, fill, job.f1, job.f2,
+                             alg, halves, nw, schedule=m.PREVIOUS):
+        assert hard[0].astype(int).tolist() == hards_ref[h - 1], "half %d" % h
+
+
+# study options: extrinsic scale, boundary range and known state
 VARIANT_CASES = [
     # K, nw, alg, variant
     (40, 32, 0, m.Variant(ext_mult=15, ext_shift=4)),
     (264, 32, 1, m.Variant(ext_mult=7, ext_shift=3)),
     (264, 32, 0, m.Variant(bnd_min=-128, bnd_max=127, known=-128)),
     (200, 32, 0, m.Variant(bnd_mult=3, bnd_shift=2)),
-    (40, 32, 0, m.Variant(seg_acq=6)),
-    (64, 32, 0, m.Variant(seg_acq=4)),
-    (264, 32, 1, m.Variant(seg_acq=1)),
-    (1032, 32, 0, m.Variant(seg_acq=6)),
-    (528, 2, 0, m.Variant(seg_acq=16)),
+]
+
+# acquisition at segment ends of the previous schedule, including L beyond a
+# short first window
+ACQ_CASES = [
+    # K, nw, alg, L
+    (40, 32, 0, 6),
+    (64, 32, 0, 4),
+    (264, 32, 1, 1),
+    (1032, 32, 0, 6),
+    (528, 2, 0, 16),
 ]
 
 
-def ref_opt(v):
+def ref_opt(v, acq=0):
     return dict(ext=(v.ext_mult, v.ext_shift) if v.ext_shift else None,
                 damp=(v.bnd_mult, v.bnd_shift) if v.bnd_shift else None,
-                lo=v.bnd_min, hi=v.bnd_max, known=v.known, acq=v.seg_acq)
+                lo=v.bnd_min, hi=v.bnd_max, known=v.known, acq=acq)
 
 
 @pytest.mark.parametrize("k,nw,alg,variant", VARIANT_CASES)
@@ -448,15 +614,34 @@ def test_variant_matches_scalar_reference(k, nw, alg, variant):
     assert 0 < probe["spread"] <= 511
 
 
-def test_spec_variant_is_default():
+@pytest.mark.parametrize("k,nw,alg,acq", ACQ_CASES)
+def test_acquisition_matches_scalar_reference(k, nw, alg, acq):
+    rng = np.random.default_rng(k + nw + alg)
+    job = make_job(rng, k, 0.0, alg=alg)
+    halves = 6
+    hards_ref = ref_decode_previous(job.llrs, k, 0, job.f1, job.f2, alg, halves,
+                                    nw, ref_opt(m.SPEC, acq))
+    probe = {}
+    schedule = m.Schedule(forms=("previous",), seg_acq=acq)
+    for h, hard in m.iterate(np.array(job.llrs)[None], k, 0, job.f1, job.f2,
+                             alg, halves, nw, probe=probe, schedule=schedule):
+        assert hard[0].astype(int).tolist() == hards_ref[h - 1], "half %d" % h
+    assert 0 < probe["spread"] <= 511
+
+
+def test_spec_is_default():
     rng = np.random.default_rng(5)
     job = make_job(rng, 264, 0.0)
-    plain = [h.copy() for _, h in m.iterate(np.array(job.llrs)[None], 264, 0,
-                                            job.f1, job.f2, 0, 6)]
-    spec = [h.copy() for _, h in m.iterate(np.array(job.llrs)[None], 264, 0,
-                                           job.f1, job.f2, 0, 6,
-                                           variant=m.Variant())]
-    assert all(np.array_equal(a, b) for a, b in zip(plain, spec))
+    runs = []
+    for options in (dict(), dict(variant=m.Variant(),
+                                 schedule=m.Schedule(forms=("mirror",)))):
+        runs.append([h.copy() for _, h in m.iterate(
+            np.array(job.llrs)[None], 264, 0, job.f1, job.f2, 0, 6, **options)])
+    previous = [h.copy() for _, h in m.iterate(
+        np.array(job.llrs)[None], 264, 0, job.f1, job.f2, 0, 6,
+        schedule=m.PREVIOUS)]
+    assert all(np.array_equal(a, b) for a, b in zip(*runs))
+    assert not all(np.array_equal(a, b) for a, b in zip(runs[0], previous))
 
 
 def test_variant_hand_cases():
@@ -504,6 +689,72 @@ def test_decode_job_early_stop_matches_reference():
     assert len(seen) > 1
 
 # =============================================================================
+# Float arithmetic on one worker
+# =============================================================================
+
+def float_blocks(k, ebn0, count, seed):
+    rng = np.random.default_rng(seed)
+    f1, f2 = lte.qpp_coeffs(k)
+    bits = rng.integers(0, 2, (count, k))
+    coded = np.array([lte.code_bits(b.tolist(), f1, f2) for b in bits])
+    _, llr = lte.channel_llrs(coded, ebn0, k / (3 * k + 12), rng,
+                              return_float=True)
+    return bits.astype(bool), llr, f1, f2
+
+
+def test_float_opposite_one_worker_whole_windows_is_full_block():
+    # both streams start at the code ends and every window pass from the
+    # other stream's fresh end, so nothing comes from the last iteration
+    import dzg_float
+    import dzg_sched_float
+    k = 256
+    bits, llr, f1, f2 = float_blocks(k, 0.0, 6, 31)
+    whole = m.Schedule(forms=("opposite",), win_len=k)
+    got = dzg_sched_float.decode(llr, k, f1, f2, 4, whole, 1)
+    want = dzg_float.decode(llr, k, f1, f2, 4)
+    assert np.array_equal(got, want)
+    assert np.any(want != bits)
+
+
+def test_float_mirror_one_worker_whole_windows_is_exact_from_exact_middle():
+    # The mirror streams start at S0 from the previous iteration, so the
+    # schedule equals the full-block decoder only when those two vectors are
+    # exact. Feed them from full-block recursions over the same inputs.
+    import dzg_float
+    import dzg_sched_float
+    arith = dzg_sched_float.FloatArithmetic()
+    rng = np.random.default_rng(32)
+    k, bsz = 200, 5
+    s0 = k // 2
+    ls = rng.normal(1.0, 2.0, (bsz, k))
+    lp = rng.normal(1.0, 2.0, (bsz, k))
+    la = rng.normal(0.0, 3.0, (bsz, k))
+    tails6 = rng.normal(1.0, 2.0, (bsz, 6))
+    tail = arith.tail(tails6)
+
+    alpha = np.broadcast_to(arith.known, (bsz, m.STATES)).copy()
+    for t in range(s0):
+        alpha = arith.alpha_step(alpha, ls[:, t] + la[:, t], lp[:, t])
+    beta = tail
+    for t in range(k - 1, s0 - 1, -1):
+        beta = arith.beta_step(beta, ls[:, t] + la[:, t], lp[:, t])
+
+    whole = m.Schedule(win_len=k)
+    store = m.needed("mirror", k, whole)
+    assert store == {("alpha", s0), ("beta", s0)}
+    steps = [v[:, None] for v in (ls, lp, la)]
+    exact = {("alpha", s0): alpha[:, None], ("beta", s0): beta[:, None]}
+    want, want_app = dzg_float.siso(ls, lp, la, tails6)
+    for prev, equal in ((exact, True), (None, False)):
+        le, _, hard, stored, _ = m.half_iteration(
+            arith, *steps, "mirror", prev, (arith.known, tail), whole, store)
+        assert np.allclose(le[:, 0], want, atol=1e-9) == equal
+        if equal:
+            assert np.array_equal(hard[:, 0], want_app < 0)
+            assert np.allclose(stored[("alpha", s0)], exact[("alpha", s0)])
+            assert np.allclose(stored[("beta", s0)], exact[("beta", s0)])
+
+# =============================================================================
 # Worker interface
 # =============================================================================
 
@@ -523,20 +774,31 @@ def decode_by_workers(job, halves, nw=32):
     for h in range(1, halves + 1):
         d = 1 if h % 2 else 2
         p = prev[d]
+
+        def run(i, alpha_0, beta_w, p=p, d=d):
+            pos = [i * w + t if d == 1 else pi[i * w + t] for t in range(w)]
+            lp = (lp1 if d == 1 else lp2)[i * w:(i + 1) * w]
+            res = m.worker_pass([ls[q] for q in pos], lp, [ext[q] for q in pos],
+                                job.alg,
+                                p[i].alpha_mid if p else None,
+                                p[i].beta_mid if p else None,
+                                alpha_0, beta_w, p[i].nii if p else None,
+                                first_of_code=p is None, first_worker=i == 0,
+                                last_worker=i == n - 1)
+            return pos, res
+
+        # The stream ends depend on neither neighbour input, so a first call
+        # with placeholders yields what each worker hands over.
+        ends = [run(i, m.UNIFORM, m.UNIFORM)[1] for i in range(n)]
+
         cur = []
         new_ext = list(ext)
         for i in range(n):
-            pos = [i * w + t if d == 1 else pi[i * w + t] for t in range(w)]
-            lp = (lp1 if d == 1 else lp2)[i * w:(i + 1) * w]
-            zero = [0] * 8
-            alpha_in = [m.KNOWN if i == 0 else (p[i - 1].alpha_end[1] if p else zero),
-                        p[i].alpha_end[0] if p else zero]
-            beta_in = [p[i].beta_start[1] if p else zero,
-                       tails[d] if i == n - 1 else (p[i + 1].beta_start[0] if p else zero)]
-            res = m.worker_pass([ls[q] for q in pos], lp, [ext[q] for q in pos],
-                                job.alg, alpha_in, beta_in,
-                                p[i].nii if p else None, first_of_code=p is None,
-                                first_worker=i == 0, last_worker=i == n - 1)
+            pos, res = run(i, ends[i - 1].alpha_w if i else None,
+                           tails[d] if i == n - 1 else ends[i + 1].beta_0)
+            assert res.alpha_w == ends[i].alpha_w and res.beta_0 == ends[i].beta_0
+            assert (res.alpha_w is None) == (i == n - 1)
+            assert (res.beta_0 is None) == (i == 0)
             for t in range(w):
                 new_ext[pos[t]] = res.e[t]
                 hard[pos[t]] = res.hard[t]
@@ -547,14 +809,29 @@ def decode_by_workers(job, halves, nw=32):
     return out
 
 
-@pytest.mark.parametrize("k,nw", [(264, 32), (1000, 32), (6144, 32), (1032, 2)])
-def test_worker_pass_agrees_with_decode(k, nw):
-    rng = np.random.default_rng(k + nw)
-    job = make_job(rng, k, 0.2, alg=k % 2)
-    got = decode_by_workers(job, 4, nw)
+@pytest.mark.parametrize("k,nw,fill", [
+    (40, 32, 7),
+    (264, 32, 0),
+    (1056, 32, 3),
+    (1032, 2, 0),
+    (6136, 32, 0),
+    (6144, 32, 0),
+])
+@pytest.mark.parametrize("alg", [0, 1])
+def test_worker_pass_agrees_with_decode(k, nw, fill, alg):
+    rng = np.random.default_rng(k + nw + alg)
+    job = make_job(rng, k, 0.2, fill=fill, alg=alg)
+    halves = 5
+    got = decode_by_workers(job, halves, nw)
     want = [h[0].astype(int).tolist() for _, h in
-            m.iterate(np.array(job.llrs)[None], k, 0, job.f1, job.f2, job.alg, 4, nw)]
+            m.iterate(np.array(job.llrs)[None], k, fill, job.f1, job.f2,
+                      job.alg, halves, nw)]
     assert got == want
+    assert len(set(map(tuple, want))) > 1
+
+
+def random_vector(rng):
+    return [0] + rng.integers(-64, 64, 7).tolist()
 
 
 def test_worker_pass_matches_reference_with_stored_vectors():
@@ -563,20 +840,56 @@ def test_worker_pass_matches_reference_with_stored_vectors():
     ls = rng.integers(-31, 32, w).tolist()
     lp = rng.integers(-31, 32, w).tolist()
     la = rng.integers(-63, 64, w).tolist()
-    vec = lambda: [0] + rng.integers(-64, 64, 7).tolist()
-    alpha_in = [vec(), vec()]
-    beta_in = [vec(), vec()]
-    # windows start at 0, 1, 17 and 33, 49; key 34 belongs to no window
-    keys = [2, 18, 50]
-    nii = {key: vec() for key in keys + [34]}
+    mid = [random_vector(rng), random_vector(rng)]
+    fresh = [random_vector(rng), random_vector(rng)]
+    # segment 0 windows 32, 16..31, 0..15; segment 1 windows 33..48, 49..64
+    keys = [("alpha", 15), ("alpha", 31), ("beta", 50)]
+    nii = {key: random_vector(rng) for key in keys + [("beta", 34)]}
     for alg in (0, 1):
-        res = m.worker_pass(ls, lp, la, alg, alpha_in, beta_in, nii)
-        e, hard, stored = ref_worker(ls, lp, la, alg, alpha_in, beta_in, nii, w)
+        res = m.worker_pass(ls, lp, la, alg, *mid, *fresh, nii)
+        e, hard, stored, ends = ref_worker(ls, lp, la, alg, mid, fresh, nii, w)
         assert res.e == e and res.hard == hard
-        assert res.alpha_end == [stored[("aend", 0)], stored[("aend", 1)]]
-        assert res.beta_start == [stored[("bstart", 0)], stored[("bstart", 1)]]
-        assert res.nii == {key[1]: v for key, v in stored.items() if key[0] == "nii"}
-        assert sorted(res.nii) == sorted(keys)
+        assert res.alpha_mid == stored.pop(("alpha", 33))
+        assert res.beta_mid == stored.pop(("beta", 33))
+        assert res.nii == stored
+        assert sorted(res.nii) == keys
+        assert [res.alpha_w, res.beta_0] == list(ends)
+
+        # the first half-iteration of a decoder reads uniform vectors only
+        first = m.worker_pass(ls, lp, la, alg, *mid, *fresh, nii,
+                              first_of_code=True)
+        zero = [0] * 8
+        e, hard, stored, ends = ref_worker(ls, lp, la, alg, [zero, zero], fresh,
+                                           {}, w)
+        assert first.e == e and first.nii == {
+            key: v for key, v in stored.items() if key[1] not in (33,)}
+
+    with pytest.raises(KeyError):
+        m.worker_pass(ls, lp, la, 0, *mid, *fresh, {("alpha", 15): mid[0]})
+
+
+@pytest.mark.parametrize("w", [33, 40, 65, 192])
+def test_handed_and_stored_vectors_are_boundary_vectors(w):
+    rng = np.random.default_rng(w)
+    seen = set()
+    own = None
+    for h in range(6):
+        ls = rng.choice([-31, 31], w).tolist()
+        lp = rng.choice([-31, 31], w).tolist()
+        la = rng.choice([-63, 63], w).tolist()
+        res = m.worker_pass(ls, lp, la, h % 2,
+                            own.alpha_mid if own else None,
+                            own.beta_mid if own else None,
+                            random_vector(rng), random_vector(rng),
+                            own.nii if own else None, first_of_code=own is None)
+        vectors = [res.alpha_mid, res.beta_mid, res.alpha_w, res.beta_0]
+        vectors += list(res.nii.values())
+        for v in vectors:
+            assert len(v) == 8 and v[0] == 0
+            assert all(-64 <= x <= 63 for x in v)
+            seen.update(v)
+        own = res
+    assert {-64, 63} <= seen
 
 # =============================================================================
 # Decoding quality
