@@ -212,20 +212,58 @@ forced as in section 2.3. In what follows Ls(k) is the systematic LLR,
 Lp1(k) and Lp2(j) the parities and T1(0..5), T2(0..5) the tails, all in the
 range -31 to +31.
 
-4.3 Geometry
-------------
+4.3 Geometry and windows
+------------------------
 
 The number of workers N is the largest power of two, at most 32, that divides
 K and gives K / N >= 32. A reduced build with NW workers (section 5, CONFIG)
 takes N at most NW instead of 32. The sub-block length is W = K / N. Worker i
-(i = 0 to N - 1) owns trellis steps iW to iW + W - 1 of the code it decodes.
+(i = 0 to N - 1) owns trellis steps iW to iW + W - 1 of the code it decodes,
+numbered t = 0 to W - 1 within the sub-block. Boundary t lies before step t,
+so boundaries 0 and W are the worker boundaries.
 
-Each sub-block is split into two segments: segment 0 has steps 0 to S0 - 1 and
-segment 1 steps S0 to W - 1, with S0 = ceil(W / 2) and S1 = floor(W / 2).
+The middle boundary S0 = ceil(W / 2) splits the sub-block into segment 0
+(steps 0 to S0 - 1) and segment 1 (steps S0 to W - 1, S1 = floor(W / 2)
+steps). Both segments are decoded outward from S0. Each segment runs a stream
+recursion over all its steps in read order and a windowed recursion in the
+opposite direction, one window behind. The following table gives the
+recursions of each segment.
 
-A segment of S steps is divided into ceil(S / 16) windows. Every window has 16
-steps except the first, which has S - 16 (ceil(S / 16) - 1) steps. For example
-a segment of 17 steps has windows of 1 and 16 steps.
+=======  ==================  =================  ==================  ============
+Segment  Read order          Stream recursion   Windowed recursion  Output order
+                                                                    in a window
+=======  ==================  =================  ==================  ============
+0        S0 - 1 down to 0    beta from S0       alpha               Ascending
+1        S0 up to W - 1      alpha from S0      beta                Descending
+=======  ==================  =================  ==================  ============
+
+The outputs of a step (section 4.10) take alpha(t) from the windowed pass and
+beta(t + 1) from the stream in segment 0, and alpha(t) from the stream and
+beta(t + 1) from the windowed pass in segment 1.
+
+A segment of S steps is divided into ceil(S / 16) windows, laid out in read
+order from S0. The first window, which touches S0, has
+f = S - 16 (ceil(S / 16) - 1) steps and every other window has 16 steps. The
+windows of segment 1 are steps S0 to S0 + f - 1, then S0 + f to S0 + f + 15
+and so on up to W - 1. The windows of segment 0 are steps S0 - f to S0 - 1,
+then S0 - f - 16 to S0 - f - 1 and so on down to step 0.
+
+For example, W = 33 gives S0 = 17, so segment 0 has 17 steps in the two
+windows listed below in read order.
+
+======  =====  ===============================  ===============  ================
+Window  Steps  Alpha pass starts from           Alpha pass ends  Stored by the
+                                                                 alpha pass
+======  =====  ===============================  ===============  ================
+First   16     alpha(16), acquisition over      alpha(17)        alpha(17), which
+               step 15 from the stored                           is alpha(S0)
+               alpha(15)
+Second  0-15   alpha(0), fresh from worker      alpha(16)        alpha(15)
+               i - 1 (section 4.8)
+======  =====  ===============================  ===============  ================
+
+The beta stream of this segment starts from beta(17), runs over steps 16 down
+to 0 and ends with beta(0), which is handed to worker i - 1.
 
 4.4 Half-iterations
 -------------------
@@ -300,45 +338,70 @@ others.
 4.8 Initial values
 ------------------
 
-Every forward and backward pass of a segment starts from a boundary vector.
-The values come from the previous half-iteration of the same decoder (the
-"previous iteration" below). In the first half-iteration of each decoder
-(h = 1 and h = 2) every value from the previous iteration is the uniform
-vector.
+Every recursion of a segment starts from a boundary vector. A stored value
+comes from the previous half-iteration of the same decoder (the "previous
+iteration" below). A fresh value is computed by a neighbour in the same
+half-iteration and is handed over as a boundary vector.
 
 The following table gives the start of each recursion of worker i.
 
-=========================================  =====================================
-Start                                      Value
-=========================================  =====================================
-alpha at the start of segment 0, i = 0     The known-state vector
-alpha at the start of segment 0, i > 0     Previous iteration: worker i - 1's
-                                           alpha at the end of its segment 1
-alpha at the start of segment 1            Previous iteration: worker i's alpha
-                                           at the end of its segment 0
-beta at the end of segment 0               Previous iteration: worker i's beta
-                                           at the start of its segment 1
-beta at the end of segment 1, i < N - 1    Previous iteration: worker i + 1's
-                                           beta at the start of its segment 0
-beta at the end of segment 1, i = N - 1    The tail vector of the decoder
-beta at the end of an inner window         One acquisition step (below)
-=========================================  =====================================
+===========================================  ===================================
+Start                                        Value
+===========================================  ===================================
+Segment 0 stream, beta(S0)                   Stored beta(S0) of worker i
+Segment 1 stream, alpha(S0)                  Stored alpha(S0) of worker i
+Segment 0 alpha pass, last window, alpha(0)  Fresh alpha(W) of worker i - 1,
+                                             the end of its segment 1 stream.
+                                             The known-state vector for i = 0.
+Segment 1 beta pass, last window, beta(W)    Fresh beta(0) of worker i + 1,
+                                             the end of its segment 0 stream.
+                                             The tail vector of the decoder
+                                             for i = N - 1.
+Segment 0 alpha pass, other windows          Acquisition step (below)
+Segment 1 beta pass, other windows           Acquisition step (below)
+===========================================  ===================================
 
-Every value handed from one half-iteration to the next is stored as a
-boundary vector: the alpha at the end of each segment, the beta at the start
-of each segment, and the beta one step into each window other than the first.
+For a window other than the last of its segment, let b be the first step read
+of the next window in read order. The acquisition step runs one recursion step
+over step b, with the branch metrics of the current half-iteration, from a
+stored value:
 
-The forward pass of a segment runs over all its steps without restart.
+* segment 1: beta(b) = the backward step over b from the stored beta(b + 1);
+* segment 0: alpha(b + 1) = the forward step over b from the stored alpha(b).
 
-The backward pass runs window by window. For the last window of a segment it
-starts from the segment-end value of the table. For any other window w, with
-first step b of window w + 1, the acquisition step computes
+The windowed pass of the window then starts from the result.
 
-  beta(b) = the backward recursion over step b, from the boundary vector
-  stored for beta(b + 1) in the previous iteration,
+The following table lists the values stored for the next iteration of the
+same decoder. Each is a boundary vector, kept per worker and decoder.
 
-using the branch metrics of step b in the current half-iteration. The backward
-pass of window w then starts from beta(b).
+=======================  ====================================================
+Stored value             Produced by
+=======================  ====================================================
+alpha(S0)                Segment 0 alpha pass over its first window, at its
+                         last step (S0 - 1)
+beta(S0)                 Segment 1 beta pass over its first window, at its
+                         last step (S0)
+alpha(b), segment 0      The alpha pass over every window other than the
+                         first, one step before it ends, with b the highest
+                         step of that window
+beta(b + 1), segment 1   The beta pass over every window other than the
+                         first, one step before it ends, with b the lowest
+                         step of that window
+=======================  ====================================================
+
+The stream ends alpha(W) and beta(0) are handed to the neighbours within the
+half-iteration and are not stored. Worker N - 1's alpha(W) and worker 0's
+beta(0) are not used.
+
+In the first half-iteration of each decoder (h = 1 and h = 2) every stored
+value reads as the uniform vector. Fresh values, the known-state vector and
+the tail vector are used as computed in every half-iteration.
+
+With K = 40 there is one worker (N = 1, W = 40, S0 = S1 = 20), which is both
+worker 0 and worker N - 1. Segment 0 has windows 16 to 19 and 0 to 15, segment
+1 has windows 20 to 23 and 24 to 39. The alpha pass of window 0 to 15 starts
+from the known-state vector and the beta pass of window 24 to 39 from the tail
+vector. The worker stores alpha(20), beta(20), alpha(15) and beta(25).
 
 4.9 Tail vectors
 ----------------
