@@ -38,7 +38,7 @@ module dzg_llrbuf
   localparam int LWORD_W = $clog2(LANE_WORDS);
   localparam int SLOT_SYS = 0;
   localparam int SLOT_PAR = 1;
-  localparam int INIT_READS = 4;
+  localparam int INIT_READS = 5;
   localparam int DELIVER_STAGES = IN_LAT - 1;
 
   typedef enum logic [1:0] {
@@ -48,12 +48,16 @@ module dzg_llrbuf
   } half_state_e;
 
   typedef struct packed {
-    logic               valid;
-    logic               seg;
-    logic               slot;
     logic [FOLD_W-1:0]  fold;
     logic [LWORD_W-1:0] lane_word;
-    logic               tag;
+  } word_place_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic        seg;
+    logic        slot;
+    word_place_t place;
+    logic        tag;
   } word_req_t;
 
   typedef struct packed {
@@ -71,7 +75,7 @@ module dzg_llrbuf
   } deliver_t;
 
   // The read schedule below lands each word between the last use of the old
-  // word's row 14 and the first use of the new word's row 0, which holds for
+  // word's second-last row and the first use of the new word, which holds for
   // these two latencies only.
   if ((IN_LAT < 4) || (IN_LAT > 5)) begin : g_in_lat_check
     $error("dzg_llrbuf: read schedule needs IN_LAT of 4 or 5");
@@ -121,14 +125,32 @@ module dzg_llrbuf
   // Half-iteration setup
   // ===========================================================================
 
-  logic                  code_q;
-  logic                  sys_en_q;
-  logic                  llr_half_q;
-  logic [    NLOG_W-1:0] n_log2_q;
-  logic [     SEG_W-1:0] s0_q;
-  logic [INIT_READS-1:0] init_q;
-  logic [    FOLD_W-1:0] seg1_fold;
-  logic [   LWORD_W-1:0] seg1_lane_word;
+  logic                         code_q;
+  logic                         sys_en_q;
+  logic                         llr_half_q;
+  logic        [    NLOG_W-1:0] n_log2_q;
+  logic        [     SEG_W-1:0] s0_q;
+  logic        [INIT_READS-1:0] init_q;
+  logic        [     SEG_W-1:0] s0_below;
+  word_place_t                  seg0_start;
+  word_place_t                  seg1_start;
+
+  // Fold and lane word of a sub-block row, by comparison with the fold
+  // boundaries
+  function automatic word_place_t place_of_row(input logic [SEG_W-1:0] row);
+    word_place_t             place;
+    logic        [SEG_W-1:0] rest;
+    place.fold = '0;
+    rest       = row;
+    for (int f = 1; f < FOLDS; f++) begin
+      if (int'(row) >= f * ROWS) begin
+        place.fold = FOLD_W'(f);
+        rest       = SEG_W'(int'(row) - f * ROWS);
+      end
+    end
+    place.lane_word = LWORD_W'(rest >> 4);
+    return place;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,69 +170,65 @@ module dzg_llrbuf
     end
   end
 
-  // Fold and lane word of segment 1's first row, by comparison with the
-  // fold boundaries
-  always_comb begin
-    logic [SEG_W-1:0] rest;
-    seg1_fold = '0;
-    rest      = s0_q;
-    for (int f = 1; f < FOLDS; f++) begin
-      if (int'(s0_q) >= f * ROWS) begin
-        seg1_fold = FOLD_W'(f);
-        rest      = SEG_W'(int'(s0_q) - f * ROWS);
-      end
-    end
-    seg1_lane_word = LWORD_W'(rest >> 4);
-  end
+  // Segment 0 starts on the word of row S0 - 1, which it shares with segment 1
+  // unless S0 is a multiple of 16
+  assign s0_below   = s0_q - SEG_W'(1);
+  assign seg0_start = place_of_row(s0_below);
+  assign seg1_start = place_of_row(s0_q);
 
   // ===========================================================================
   // Read requests
   // ===========================================================================
 
-  logic      [        1:0][ FOLD_W-1:0] seg_fold_q;
-  logic      [        1:0][LWORD_W-1:0] seg_lane_word_q;
-  logic                                 step_word_end;
-  logic      [ FOLD_W-1:0]              next_fold;
-  logic      [LWORD_W-1:0]              next_lane_word;
-  word_req_t                            trig_req;
-  word_req_t                            par_delay_q     [2];
-  word_req_t                            req;
+  word_place_t [1:0] seg_place_q;
+  logic              step_word_end;
+  logic              step_word_row;
+  word_place_t       next_place;
+  word_req_t         trig_req;
+  word_req_t         par_delay_q   [2];
+  word_req_t         req;
 
-  // A step on a word's last row announces the next word of its segment
-  assign step_word_end = sched_all_step.valid && (sched_all_step.step[3:0] == 4'hF)
-                         && !sched_all_step.seg_last;
+  // Segment 0 runs down and leaves a word on row 0, segment 1 runs up and
+  // leaves it on row 15. That step announces the next word of its segment.
+  assign step_word_row = sched_all_step.seg ? (sched_all_step.step[3:0] == 4'hF)
+                                            : (sched_all_step.step[3:0] == 4'h0);
+  assign step_word_end = sched_all_step.valid && step_word_row && !sched_all_step.seg_last;
 
   always_comb begin
-    if (seg_lane_word_q[sched_all_step.seg] == LWORD_W'(LANE_WORDS - 1)) begin
-      next_fold      = seg_fold_q[sched_all_step.seg] + FOLD_W'(1);
-      next_lane_word = '0;
+    next_place = seg_place_q[sched_all_step.seg];
+    if (sched_all_step.seg) begin
+      if (next_place.lane_word == LWORD_W'(LANE_WORDS - 1)) begin
+        next_place.fold      = next_place.fold + FOLD_W'(1);
+        next_place.lane_word = '0;
+      end else begin
+        next_place.lane_word = next_place.lane_word + LWORD_W'(1);
+      end
     end else begin
-      next_fold      = seg_fold_q[sched_all_step.seg];
-      next_lane_word = seg_lane_word_q[sched_all_step.seg] + LWORD_W'(1);
+      if (next_place.lane_word == '0) begin
+        next_place.fold      = next_place.fold - FOLD_W'(1);
+        next_place.lane_word = LWORD_W'(LANE_WORDS - 1);
+      end else begin
+        next_place.lane_word = next_place.lane_word - LWORD_W'(1);
+      end
     end
   end
 
   always_comb begin
-    trig_req           = '0;
-    trig_req.valid     = step_word_end;
-    trig_req.seg       = sched_all_step.seg;
-    trig_req.fold      = next_fold;
-    trig_req.lane_word = next_lane_word;
-    trig_req.tag       = !sched_all_step.step[4];
+    trig_req       = '0;
+    trig_req.valid = step_word_end;
+    trig_req.seg   = sched_all_step.seg;
+    trig_req.place = next_place;
+    trig_req.tag   = !sched_all_step.step[4];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seg_fold_q      <= '0;
-      seg_lane_word_q <= '0;
+      seg_place_q <= '0;
     end else if (init_q[0]) begin
-      seg_fold_q[0]      <= '0;
-      seg_lane_word_q[0] <= '0;
-      seg_fold_q[1]      <= seg1_fold;
-      seg_lane_word_q[1] <= seg1_lane_word;
+      seg_place_q[0] <= seg0_start;
+      seg_place_q[1] <= seg1_start;
     end else if (step_word_end) begin
-      seg_fold_q[sched_all_step.seg]      <= next_fold;
-      seg_lane_word_q[sched_all_step.seg] <= next_lane_word;
+      seg_place_q[sched_all_step.seg] <= next_place;
     end
   end
 
@@ -231,28 +249,30 @@ module dzg_llrbuf
   // Initial words: segment 0 systematic, parity, then segment 1
   always_comb begin
     req = '0;
-    if (init_q[0]) begin
+    if (init_q[1]) begin
       req.valid = sys_en_q;
       req.seg   = 1'b0;
       req.slot  = 1'(SLOT_SYS);
-    end else if (init_q[1]) begin
+      req.place = seg_place_q[0];
+      req.tag   = s0_below[4];
+    end else if (init_q[2]) begin
       req.valid = 1'b1;
       req.seg   = 1'b0;
       req.slot  = 1'(SLOT_PAR);
-    end else if (init_q[2]) begin
-      req.valid     = sys_en_q;
-      req.seg       = 1'b1;
-      req.slot      = 1'(SLOT_SYS);
-      req.fold      = seg_fold_q[1];
-      req.lane_word = seg_lane_word_q[1];
-      req.tag       = s0_q[4];
+      req.place = seg_place_q[0];
+      req.tag   = s0_below[4];
     end else if (init_q[3]) begin
-      req.valid     = 1'b1;
-      req.seg       = 1'b1;
-      req.slot      = 1'(SLOT_PAR);
-      req.fold      = seg_fold_q[1];
-      req.lane_word = seg_lane_word_q[1];
-      req.tag       = s0_q[4];
+      req.valid = sys_en_q;
+      req.seg   = 1'b1;
+      req.slot  = 1'(SLOT_SYS);
+      req.place = seg_place_q[1];
+      req.tag   = s0_q[4];
+    end else if (init_q[4]) begin
+      req.valid = 1'b1;
+      req.seg   = 1'b1;
+      req.slot  = 1'(SLOT_PAR);
+      req.place = seg_place_q[1];
+      req.tag   = s0_q[4];
     end else if (trig_req.valid && sys_en_q) begin
       req      = trig_req;
       req.slot = 1'(SLOT_SYS);
@@ -285,17 +305,23 @@ module dzg_llrbuf
       ld_load_q  <= '0;
     end else begin
       rd_valid_q <= req.valid;
-      rd_load_q  <= '{valid: req.valid, seg: req.seg, slot: req.slot, fold: req.fold, tag: req.tag};
-      ld_load_q  <= rd_load_q;
+      rd_load_q <= '{
+          valid: req.valid,
+          seg: req.seg,
+          slot: req.slot,
+          fold: req.place.fold,
+          tag: req.tag
+      };
+      ld_load_q <= rd_load_q;
     end
   end
 
   // Every worker reads the same address in its own lane of the fold
   always_ff @(posedge clk) begin
     if (req.valid) begin
-      rd_addr_q <= req_base + LLR_ADDR_W'(req.lane_word);
+      rd_addr_q <= req_base + LLR_ADDR_W'(req.place.lane_word);
       for (int lane = 0; lane < NW; lane++) begin
-        rd_lane_en_q[lane] <= ((lane >> n_log2_q) == int'(req.fold));
+        rd_lane_en_q[lane] <= ((lane >> n_log2_q) == int'(req.place.fold));
       end
     end
   end
@@ -329,12 +355,14 @@ module dzg_llrbuf
   // ===========================================================================
 
   // Each worker keeps one word per segment and slot, and the last row of the
-  // word before it. A word is replaced up to two cycles before its
-  // predecessor's last row leaves, and that row is then taken from the tail.
+  // word before it in the segment's direction (row 0 going down, row 15 going
+  // up). A word is replaced up to two cycles before its predecessor's last row
+  // leaves, and that row is then taken from the tail.
   logic [   1:0][           1:0][NW-1:0][WORD_ROWS-1:0][LLR_W-1:0] buf_q;
   logic [   1:0][           1:0][NW-1:0][    LLR_W-1:0]            buf_tail_q;
   logic [   1:0][           1:0]                                   buf_tag_q;
   logic [NW-1:0][LLR_WORD_W-1:0]                                   ld_data;
+  logic [   3:0]                                                   ld_tail_row;
 
   for (genvar worker = 0; worker < NW; worker++) begin : g_ld_route
     localparam int WorkerInGroup = worker % GROUP_SIZE;
@@ -352,13 +380,15 @@ module dzg_llrbuf
     end
   end
 
+  assign ld_tail_row = ld_load_q.seg ? 4'(WORD_ROWS - 1) : 4'd0;
+
   always_ff @(posedge clk) begin
     if (ld_load_q.valid) begin
       buf_tag_q[ld_load_q.seg][ld_load_q.slot] <= ld_load_q.tag;
       for (int worker = 0; worker < NW; worker++) begin
         buf_q[ld_load_q.seg][ld_load_q.slot][worker] <= ld_data[worker];
         buf_tail_q[ld_load_q.seg][ld_load_q.slot][worker] <=
-            buf_q[ld_load_q.seg][ld_load_q.slot][worker][WORD_ROWS-1];
+            buf_q[ld_load_q.seg][ld_load_q.slot][worker][ld_tail_row];
       end
     end
   end

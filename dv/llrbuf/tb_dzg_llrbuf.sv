@@ -94,6 +94,7 @@ module tb;
   string test_name;
   int values_checked = 0;
   int steps_checked = 0;
+  int seg0_steps_checked = 0;
 
   function automatic void fail(input string message);
     errors++;
@@ -205,18 +206,31 @@ module tb;
     int    job;
     bit    code;
     bit    first;
+    int    seg;
+    int    slot;
   } step_record_t;
 
   step_record_t step_now;
   step_record_t in_flight[$];
 
-  function automatic step_t make_step(input int s0, input int s1, input int seg, input int t);
+  // Sub-block position of stream step t: segment 0 from S0 - 1 down to 0,
+  // segment 1 from S0 up to W - 1
+  function automatic int stream_position(input int s0, input int seg, input int t);
+    return (seg == 0) ? s0 - 1 - t : s0 + t;
+  endfunction
+
+  // Windows from the middle, the short one first
+  function automatic step_t make_step(input int s0, input int s1, input int seg, input int t,
+                                      input bit code);
     step_t result;
     int    s;
     int    first_len;
+    int    window;
     int    in_window;
+    int    entry;
     s                = (seg == 0) ? s0 : s1;
     first_len        = s - WIN_LEN * ((s + WIN_LEN - 1) / WIN_LEN - 1);
+    window           = (t < first_len) ? 0 : 1 + (t - first_len) / WIN_LEN;
     in_window        = (t < first_len) ? t : (t - first_len) % WIN_LEN;
     result           = '0;
     result.valid     = 1'b1;
@@ -225,7 +239,13 @@ module tb;
     result.seg_last  = (t == s - 1);
     result.win_first = (in_window == 0);
     result.win_last  = (t < first_len) ? (t == first_len - 1) : (in_window == WIN_LEN - 1);
-    result.step      = K_W'(((seg == 0) ? 0 : s0) + t);
+    result.step      = K_W'(stream_position(s0, seg, t));
+    result.nii_valid = result.win_first && (window > 0);
+    if (result.nii_valid) begin
+      entry           = window - 1 + ((seg == 0) ? 0 : (s0 + WIN_LEN - 1) / WIN_LEN - 1);
+      result.nii_fold = FOLD_W'(entry / NII_ENTRIES);
+      result.nii_row  = NII_ROW_W'(entry % NII_ENTRIES + (code ? NII_ENTRIES : 0));
+    end
     return result;
   endfunction
 
@@ -248,7 +268,7 @@ module tb;
     hi_pre = 1'b0;
     repeat (PRE_LEAD - 1) @(negedge clk);
 
-    // Slot q: segment 0 step q, then segment 1 step q - (S0 - S1)
+    // Slot q: segment 0 stream step q, then segment 1 stream step q - (S0 - S1)
     for (int q = 0; q < s0; q++) begin
       for (int seg = 0; seg < 2; seg++) begin
         int t;
@@ -256,7 +276,9 @@ module tb;
         step_now.job   = job.id;
         step_now.code  = code;
         step_now.first = first;
-        step_now.step  = (t >= 0) ? make_step(s0, s1, seg, t) : '0;
+        step_now.seg   = seg;
+        step_now.slot  = q;
+        step_now.step  = (t >= 0) ? make_step(s0, s1, seg, t, code) : '0;
         step           = step_now.step;
         @(negedge clk);
       end
@@ -309,8 +331,13 @@ module tb;
           job_c job;
           int   r;
           job = find_job(record.job);
-          r   = int'(record.step.step);
+          r = stream_position(
+            int'(job.geom.s0),
+            record.seg,
+            record.slot - ((record.seg == 0) ? 0 : int'(job.geom.s0 - job.geom.s1))
+          );
           steps_checked++;
+          if (record.seg == 0) seg0_steps_checked++;
           for (int i = 0; i < job.n; i++) begin
             int k;
             k = i * job.w + r;
@@ -326,6 +353,19 @@ module tb;
     end
   end
 
+  // Ingress writes into one half while the other is read, in the same lane and cycle
+  int shared_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < NW; lane++) begin
+        for (int h = 0; h < 2; h++) begin
+          if (u_dut.ram_rd_en[h][lane] && u_dut.ram_wr_en[1-h][lane]) shared_cycles++;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Sequencing
   // ===========================================================================
@@ -336,25 +376,50 @@ module tb;
 
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
-    claim         = 1'b0;
-    wr_valid      = 1'b0;
-    wr_half       = 1'b0;
-    wr_lane       = '0;
-    wr_addr       = '0;
-    wr_data       = '0;
-    tail_valid    = 1'b0;
-    tail_half     = 1'b0;
-    tails         = '0;
+    claim = 1'b0;
+    wr_valid = 1'b0;
+    wr_half = 1'b0;
+    wr_lane = '0;
+    wr_addr = '0;
+    wr_data = '0;
+    tail_valid = 1'b0;
+    tail_half = 1'b0;
+    tails = '0;
     release_valid = 1'b0;
-    release_half  = 1'b0;
-    hi_pre        = 1'b0;
-    hi_cfg        = '0;
-    step          = '0;
+    release_half = 1'b0;
+    hi_pre = 1'b0;
+    hi_cfg = '0;
+    step = '0;
     step_now.step = '0;
 
-    // Geometry corners: tiny N, folds, odd W, segment 1 on a word's last row
-    job_list      = '{40, 64, 1024, 6128, 6136, 6144, 248, 496, 264, 6112, 4088, 1048, 6120};
+    // W of 32, 33, 40, 192 and 767, S0 mod 16 of 0, 1, 15 and others, folds
+    // at N = 8 and 16, tiny N
+    job_list = '{
+        40,
+        1024,
+        264,
+        6144,
+        6136,
+        256,
+        1536,
+        320,
+        1088,
+        64,
+        6128,
+        248,
+        496,
+        6112,
+        4088,
+        4080,
+        1048,
+        6120
+    };
     repeat (4) job_list.push_back(8 * $urandom_range(K_MAX / 8, K_MIN / 8));
+    // +all_k runs every legal K instead, outside the regular list
+    if ($test$plusargs("all_k")) begin
+      job_list.delete();
+      for (int k = K_MIN; k <= K_MAX; k += 8) job_list.push_back(k);
+    end
     foreach (job_list[i]) begin
       job_c job;
       job = new(i, job_list[i]);
@@ -382,17 +447,21 @@ module tb;
     join
 
     repeat (20) @(negedge clk);
-    $display("llrbuf NW %0d: %0d jobs, %0d steps and %0d values compared, %0d errors", NW,
-             jobs.size(), steps_checked, values_checked, errors);
+    $display("llrbuf NW %0d: %0d jobs, %0d steps (%0d of segment 0) and %0d values compared", NW,
+             jobs.size(), steps_checked, seg0_steps_checked, values_checked);
+    $display("llrbuf NW %0d: %0d lane cycles with a read and an ingress write, %0d errors", NW,
+             shared_cycles, errors);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "llrbuf";
     if (errors != 0) $error("TEST %0s FAIL: %0d errors", test_name, errors);
-    else if (steps_checked == 0) $error("TEST %0s FAIL: nothing was checked", test_name);
+    else if (steps_checked == 0 || seg0_steps_checked == 0)
+      $error("TEST %0s FAIL: nothing was checked", test_name);
+    else if (shared_cycles == 0) $error("TEST %0s FAIL: no read met an ingress write", test_name);
     else $display("TEST %0s PASS", test_name);
     $finish;
   end
 
   initial begin
-    #50ms;
+    #($test$plusargs("all_k") ? 5s : 50ms);
     $error("global timeout");
     $finish;
   end
