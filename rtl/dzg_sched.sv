@@ -50,7 +50,7 @@ module dzg_sched
   logic               cfg_odd_p1;
   logic [  WIN_W-1:0] cfg_first_len0_p1;
   logic [  WIN_W-1:0] cfg_first_len1_p1;
-  logic [    K_W-1:0] cfg_end0_p1;
+  logic [    K_W-1:0] cfg_start0_p1;
   logic [    K_W-1:0] cfg_end1_p1;
   logic [    K_W-1:0] cfg_slot_end_p1;
   logic [ FOLD_W-1:0] cfg_nii_fold1_p1;
@@ -80,7 +80,7 @@ module dzg_sched
       cfg_odd_p1         <= 1'b0;
       cfg_first_len0_p1  <= '0;
       cfg_first_len1_p1  <= '0;
-      cfg_end0_p1        <= '0;
+      cfg_start0_p1      <= '0;
       cfg_end1_p1        <= '0;
       cfg_slot_end_p1    <= '0;
       cfg_nii_fold1_p1   <= '0;
@@ -94,7 +94,7 @@ module dzg_sched
       cfg_odd_p1         <= iterctl_sched_cfg.geom.s0 != iterctl_sched_cfg.geom.s1;
       cfg_first_len0_p1  <= first_window_len(iterctl_sched_cfg.geom.s0[WIN_LOG-1:0]);
       cfg_first_len1_p1  <= first_window_len(iterctl_sched_cfg.geom.s1[WIN_LOG-1:0]);
-      cfg_end0_p1        <= K_W'(iterctl_sched_cfg.geom.s0) - 1'b1;
+      cfg_start0_p1      <= K_W'(iterctl_sched_cfg.geom.s0) - 1'b1;
       cfg_end1_p1        <= iterctl_sched_cfg.geom.w - 1'b1;
       cfg_slot_end_p1    <= K_W'(iterctl_sched_cfg.geom.s0) + K_W'(WIN_LEN - 1);
       cfg_nii_fold1_p1   <= seg1_fold;
@@ -206,7 +206,7 @@ module dzg_sched
   end
 
   // ===========================================================================
-  // Segment state
+  // Segment state: segment 0 reads down from S0 - 1, segment 1 up from S0
   // ===========================================================================
 
   logic [1:0][    K_W-1:0] seg_step;
@@ -230,7 +230,7 @@ module dzg_sched
   always_comb begin
     rd_fire     = gen_active && rd_slot_on && !(phase && cfg_odd_p1 && (slot == '0));
     rd_win_last = win_left[phase] == WIN_W'(1);
-    rd_seg_last = seg_step[phase] == (phase ? cfg_end1_p1 : cfg_end0_p1);
+    rd_seg_last = phase ? (seg_step[1] == cfg_end1_p1) : (seg_step[0] == '0);
     rd_nii      = win_first[phase] && win_inner[phase];
     wr_fire     = gen_active && (wr_left[phase] != '0);
   end
@@ -246,7 +246,7 @@ module dzg_sched
       nii_fold  <= '0;
       nii_entry <= '0;
     end else if (armed && !launch) begin
-      seg_step[0]  <= '0;
+      seg_step[0]  <= cfg_start0_p1;
       seg_step[1]  <= cfg_s0_p1;
       seg_first    <= 2'b11;
       win_left[0]  <= cfg_first_len0_p1;
@@ -260,7 +260,7 @@ module dzg_sched
       nii_entry[0] <= '0;
       nii_entry[1] <= cfg_nii_entry1_p1;
     end else if (rd_fire) begin
-      seg_step[phase]  <= seg_step[phase] + 1'b1;
+      seg_step[phase]  <= phase ? seg_step[1] + 1'b1 : seg_step[0] - 1'b1;
       seg_first[phase] <= 1'b0;
       if (rd_win_last) begin
         win_left[phase]  <= WIN_W'(WIN_LEN);
@@ -283,7 +283,7 @@ module dzg_sched
   end
 
   // ===========================================================================
-  // Write order: a window's steps, last first, in the slots after its end
+  // Write order: a window's steps, last read first, in the slots after its end
   // ===========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -299,7 +299,7 @@ module dzg_sched
       wr_first[phase] <= 1'b1;
     end else if (wr_fire) begin
       wr_left[phase]  <= wr_left[phase] - 1'b1;
-      wr_step[phase]  <= wr_step[phase] - 1'b1;
+      wr_step[phase]  <= phase ? wr_step[1] - 1'b1 : wr_step[0] + 1'b1;
       wr_first[phase] <= 1'b0;
     end
   end

@@ -39,6 +39,7 @@ def geometry(k, nw):
 
 
 def windows(steps):
+    """Windows of a segment in stream order, as (first, last) stream indices."""
     count = -(-steps // WIN_LEN)
     first = steps - WIN_LEN * (count - 1)
     bounds = []
@@ -50,6 +51,11 @@ def windows(steps):
     return bounds
 
 
+def stream(seg, w, s0):
+    """Sub-block steps of a segment in read order: segment 0 down, segment 1 up."""
+    return list(range(s0 - 1, -1, -1)) if seg == 0 else list(range(s0, w))
+
+
 def half_iteration(k, nw, code):
     n, w, s0, s1 = geometry(k, nw)
     entries = (K_MAX // nw) // WIN_LEN
@@ -57,23 +63,24 @@ def half_iteration(k, nw, code):
     inner0 = len(windows(s0)) - 1
     events = []
     for seg, steps in ((0, s0), (1, s1)):
-        offset = 0 if seg == 0 else s0
-        slot_of = (lambda local: local) if seg == 0 else (lambda local: local + shift)
-        for index, (first, last) in enumerate(windows(steps)):
+        order = stream(seg, w, s0)
+        slot_of = (lambda index: index) if seg == 0 else (lambda index: index + shift)
+        for number, (first, last) in enumerate(windows(steps)):
             e = slot_of(last)
-            for local in range(first, last + 1):
-                q = slot_of(local)
+            for index in range(first, last + 1):
+                q = slot_of(index)
                 c = 2 * q + seg
-                nii = index > 0 and local == first
-                entry = (index - 1) if seg == 0 else inner0 + index - 1
+                nii = number > 0 and index == first
+                entry = (number - 1) if seg == 0 else inner0 + number - 1
                 fold, row = (entry // entries, code * entries + entry % entries) if nii else (0, 0)
-                events.append((c, 0, seg, offset + local, int(local == 0),
-                               int(local == steps - 1), int(local == first),
-                               int(local == last), int(nii), fold, row))
+                events.append((c, 0, seg, order[index], int(index == 0),
+                               int(index == steps - 1), int(index == first),
+                               int(index == last), int(nii), fold, row))
+                # written in the reverse of the read order, from the slot after the last read
                 p = 2 * e + 1 - q
                 c_write = 2 * p + seg
                 at_head = c_write + IN_LAT + SISO_LAT - QPP_WR_LAT
-                events.append((at_head, 1, seg, offset + local, int(local == last),
+                events.append((at_head, 1, seg, order[index], int(index == last),
                                0, 0, 0, 0, 0, 0))
     events.sort(key=lambda ev: (ev[0], ev[1]))
     next_c0 = (2 * s0 + 2 * (WIN_LEN - 1) + 1 + IN_LAT + SISO_LAT + XBAR_WR_LAT
