@@ -70,21 +70,23 @@ module dzg_qpp
   end
 
   // ===========================================================================
-  // Read head
+  // Read head: segment 0 backward from S0 - 1, segment 1 forward from S0
   // ===========================================================================
 
-  logic                       rd_interleaved;
-  logic                       rd_fire;
-  logic [K_W-1:0]             rd_pos_row;
-  logic [ NW-1:0][LANE_W-1:0] rd_pos_bank;
-  logic [K_W-1:0]             rd_diff_row;
-  logic [ NW-1:0][LANE_W-1:0] rd_diff_bank;
+  logic                                   rd_interleaved;
+  logic                                   rd_fire;
+  logic [K_W-1:0]                         rd_pos_row;
+  logic [ NW-1:0][LANE_W-1:0]             rd_pos_bank;
+  logic [    1:0][   K_W-1:0]             rd_seg_pos_row;
+  logic [    1:0][    NW-1:0][LANE_W-1:0] rd_seg_pos_bank;
+  logic [    1:0][   K_W-1:0]             rd_seg_diff_row;
+  logic [    1:0][    NW-1:0][LANE_W-1:0] rd_seg_diff_bank;
 
   assign rd_interleaved = iterctl_all_hi_cfg.code;
   assign rd_fire        = sched_all_step.valid && rd_interleaved;
 
   dzg_qpp_head #(
-      .BACKWARD(1'b0)
+      .BACKWARD(2'b01)
   ) u_rd_head (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -99,33 +101,55 @@ module dzg_qpp
       .load_pos_bank (init_pos_bank),
       .load_diff_row (init_diff_row),
       .load_diff_bank(init_diff_bank),
+      .seg_pos_row   (rd_seg_pos_row),
+      .seg_pos_bank  (rd_seg_pos_bank),
+      .seg_diff_row  (rd_seg_diff_row),
+      .seg_diff_bank (rd_seg_diff_bank),
       .head_pos_row  (rd_pos_row),
-      .head_pos_bank (rd_pos_bank),
-      .head_diff_row (rd_diff_row),
-      .head_diff_bank(rd_diff_bank)
+      .head_pos_bank (rd_pos_bank)
   );
 
   // ===========================================================================
-  // Snapshot at each window's last step: (Pi(j), g(j) - 2 f2)
+  // Snapshot at each window's last read, turned to the write direction
   // ===========================================================================
 
+  // segment 0: (Pi(j), g(j - 1)) to (Pi(j), g(j)) by adding 2 f2
+  // segment 1: (Pi(j), g(j)) to (Pi(j), g(j - 1)) by subtracting 2 f2
   logic [    1:0][   K_W-1:0]             snap_pos_row;
   logic [    1:0][    NW-1:0][LANE_W-1:0] snap_pos_bank;
   logic [    1:0][   K_W-1:0]             snap_diff_row;
   logic [    1:0][    NW-1:0][LANE_W-1:0] snap_diff_bank;
-  logic [  K_W:0]                         snap_row_diff;
-  logic                                   snap_borrow;
-  logic [K_W-1:0]                         snap_row;
-  logic [ NW-1:0][LANE_W-1:0]             snap_bank;
+  logic [K_W-1:0]                         wrap_row;
+  logic [  K_W:0]                         up_wrapped;
+  logic                                   up_carry;
+  logic [K_W-1:0]                         up_row;
+  logic [ NW-1:0][LANE_W-1:0]             up_bank;
+  logic [  K_W:0]                         down_diff;
+  logic                                   down_borrow;
+  logic [K_W-1:0]                         down_row;
+  logic [ NW-1:0][LANE_W-1:0]             down_bank;
+  logic                                   snap_fire;
+
+  // W - 2 f2 is kept in a register, so that each wrap is one add beside the plain one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wrap_row <= '0;
+    else wrap_row <= job_w - job_inc_row;
+  end
 
   always_comb begin
-    snap_row_diff = {1'b0, rd_diff_row} - {1'b0, job_inc_row};
-    snap_borrow   = snap_row_diff[K_W];
-    snap_row      = snap_borrow ? K_W'(snap_row_diff + {1'b0, job_w}) : snap_row_diff[K_W-1:0];
+    up_wrapped  = {1'b0, rd_seg_diff_row[0]} - {1'b0, wrap_row};
+    up_carry    = !up_wrapped[K_W];
+    up_row      = up_carry ? up_wrapped[K_W-1:0] : rd_seg_diff_row[0] + job_inc_row;
+    down_diff   = {1'b0, rd_seg_diff_row[1]} - {1'b0, job_inc_row};
+    down_borrow = down_diff[K_W];
+    down_row    = down_borrow ? rd_seg_diff_row[1] + wrap_row : down_diff[K_W-1:0];
     for (int i = 0; i < NW; i++) begin
-      snap_bank[i] = (rd_diff_bank[i] - job_inc_bank - LANE_W'(snap_borrow)) & job_bank_mask;
+      up_bank[i] = (rd_seg_diff_bank[0][i] + job_inc_bank + LANE_W'(up_carry)) & job_bank_mask;
+      down_bank[i] = (rd_seg_diff_bank[1][i] - job_inc_bank - LANE_W'(down_borrow)) & job_bank_mask;
     end
   end
+
+  assign snap_fire = rd_fire && sched_all_step.win_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,26 +157,36 @@ module dzg_qpp
       snap_pos_bank  <= '0;
       snap_diff_row  <= '0;
       snap_diff_bank <= '0;
-    end else if (rd_fire && sched_all_step.win_last) begin
-      snap_pos_row[sched_all_step.seg]   <= rd_pos_row;
-      snap_pos_bank[sched_all_step.seg]  <= rd_pos_bank;
-      snap_diff_row[sched_all_step.seg]  <= snap_row;
-      snap_diff_bank[sched_all_step.seg] <= snap_bank;
+    end else begin
+      if (snap_fire && !sched_all_step.seg) begin
+        snap_pos_row[0]   <= rd_seg_pos_row[0];
+        snap_pos_bank[0]  <= rd_seg_pos_bank[0];
+        snap_diff_row[0]  <= up_row;
+        snap_diff_bank[0] <= up_bank;
+      end
+      if (snap_fire && sched_all_step.seg) begin
+        snap_pos_row[1]   <= rd_seg_pos_row[1];
+        snap_pos_bank[1]  <= rd_seg_pos_bank[1];
+        snap_diff_row[1]  <= down_row;
+        snap_diff_bank[1] <= down_bank;
+      end
     end
   end
 
   // ===========================================================================
-  // Write head
+  // Write head: segment 0 forward, segment 1 backward, from the snapshots
   // ===========================================================================
 
   // the writes of a half-iteration run past the next announcement
-  logic                       wr_interleaved;
-  logic                       wr_fire;
-  logic [K_W-1:0]             wr_pos_row;
-  logic [ NW-1:0][LANE_W-1:0] wr_pos_bank;
+  logic                                   wr_interleaved;
+  logic                                   wr_fire;
+  logic [K_W-1:0]                         wr_pos_row;
+  logic [ NW-1:0][LANE_W-1:0]             wr_pos_bank;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [K_W-1:0]             wr_diff_row;
-  logic [ NW-1:0][LANE_W-1:0] wr_diff_bank;
+  logic [    1:0][   K_W-1:0]             wr_seg_pos_row;
+  logic [    1:0][    NW-1:0][LANE_W-1:0] wr_seg_pos_bank;
+  logic [    1:0][   K_W-1:0]             wr_seg_diff_row;
+  logic [    1:0][    NW-1:0][LANE_W-1:0] wr_seg_diff_bank;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -166,7 +200,7 @@ module dzg_qpp
   assign wr_fire = sched_qpp_wstep.valid && wr_interleaved;
 
   dzg_qpp_head #(
-      .BACKWARD(1'b1)
+      .BACKWARD(2'b10)
   ) u_wr_head (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -181,10 +215,12 @@ module dzg_qpp
       .load_pos_bank (snap_pos_bank),
       .load_diff_row (snap_diff_row),
       .load_diff_bank(snap_diff_bank),
+      .seg_pos_row   (wr_seg_pos_row),
+      .seg_pos_bank  (wr_seg_pos_bank),
+      .seg_diff_row  (wr_seg_diff_row),
+      .seg_diff_bank (wr_seg_diff_bank),
       .head_pos_row  (wr_pos_row),
-      .head_pos_bank (wr_pos_bank),
-      .head_diff_row (wr_diff_row),
-      .head_diff_bank(wr_diff_bank)
+      .head_pos_bank (wr_pos_bank)
   );
 
   // ===========================================================================

@@ -54,6 +54,20 @@ module dzg_qpp_setup
     return {bank, row};
   endfunction
 
+  function automatic logic [LANE_W+K_W-1:0] mixed_sub(
+      input logic [LANE_W-1:0] a_bank, input logic [K_W-1:0] a_row, input logic [LANE_W-1:0] b_bank,
+      input logic [K_W-1:0] b_row, input logic [K_W-1:0] w, input logic [LANE_W-1:0] mask);
+    logic [     K_W:0] difference;
+    logic              borrow;
+    logic [   K_W-1:0] row;
+    logic [LANE_W-1:0] bank;
+    difference = {1'b0, a_row} - {1'b0, b_row};
+    borrow     = difference[K_W];
+    row        = borrow ? K_W'(difference + {1'b0, w}) : difference[K_W-1:0];
+    bank       = (a_bank - b_bank - LANE_W'(borrow)) & mask;
+    return {bank, row};
+  endfunction
+
   // ===========================================================================
   // Job parameters
   // ===========================================================================
@@ -185,25 +199,29 @@ module dzg_qpp_setup
   // ===========================================================================
 
   logic [LANE_W+K_W-1:0] inc_mixed;
-  logic [LANE_W+K_W-1:0] g0_mixed;
   logic [LANE_W+K_W-1:0] walk_pos;
   logic [LANE_W+K_W-1:0] walk_diff;
+  logic [LANE_W+K_W-1:0] walk_prev_diff;
+  logic [LANE_W+K_W-1:0] down_pos;
+  logic [LANE_W+K_W-1:0] down_diff;
+  logic                  walk_end;
 
   assign setup_inc_row  = inc_mixed[K_W-1:0];
   assign setup_inc_bank = inc_mixed[LANE_W+K_W-1:K_W];
+  assign walk_end       = (state == SETUP_WALK) && (count == job_s0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inc_mixed <= '0;
-      g0_mixed  <= '0;
-      walk_pos  <= '0;
-      walk_diff <= '0;
+      inc_mixed      <= '0;
+      walk_pos       <= '0;
+      walk_diff      <= '0;
+      walk_prev_diff <= '0;
     end else if (state == SETUP_MIX) begin
-      inc_mixed <= mixed_add(f2_bank, f2_row, f2_bank, f2_row, setup_w, setup_bank_mask);
-      g0_mixed  <= mixed_add(f1_bank, f1_row, f2_bank, f2_row, setup_w, setup_bank_mask);
-      walk_pos  <= '0;
-      walk_diff <= mixed_add(f1_bank, f1_row, f2_bank, f2_row, setup_w, setup_bank_mask);
-    end else if ((state == SETUP_WALK) && (count != job_s0)) begin
+      inc_mixed      <= mixed_add(f2_bank, f2_row, f2_bank, f2_row, setup_w, setup_bank_mask);
+      walk_pos       <= '0;
+      walk_diff      <= mixed_add(f1_bank, f1_row, f2_bank, f2_row, setup_w, setup_bank_mask);
+      walk_prev_diff <= '0;
+    end else if ((state == SETUP_WALK) && !walk_end) begin
       walk_pos <= mixed_add(
           walk_pos[LANE_W+K_W-1:K_W],
           walk_pos[K_W-1:0],
@@ -215,6 +233,36 @@ module dzg_qpp_setup
       walk_diff <= mixed_add(
           walk_diff[LANE_W+K_W-1:K_W],
           walk_diff[K_W-1:0],
+          inc_mixed[LANE_W+K_W-1:K_W],
+          inc_mixed[K_W-1:0],
+          setup_w,
+          setup_bank_mask
+      );
+      walk_prev_diff <= walk_diff;
+    end
+  end
+
+  // ===========================================================================
+  // Start of segment 0, backward: Pi(S0 - 1) = Pi(S0) - g(S0 - 1), g(S0 - 2)
+  // ===========================================================================
+
+  // S0 is at least 16, so the walk has set walk_prev_diff = g(S0 - 1)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_pos  <= '0;
+      down_diff <= '0;
+    end else if (walk_end) begin
+      down_pos <= mixed_sub(
+          walk_pos[LANE_W+K_W-1:K_W],
+          walk_pos[K_W-1:0],
+          walk_prev_diff[LANE_W+K_W-1:K_W],
+          walk_prev_diff[K_W-1:0],
+          setup_w,
+          setup_bank_mask
+      );
+      down_diff <= mixed_sub(
+          walk_prev_diff[LANE_W+K_W-1:K_W],
+          walk_prev_diff[K_W-1:0],
           inc_mixed[LANE_W+K_W-1:K_W],
           inc_mixed[K_W-1:0],
           setup_w,
@@ -232,6 +280,10 @@ module dzg_qpp_setup
   logic [LANE_W-1:0] offset_pos_step;
   logic [LANE_W-1:0] offset_diff;
   logic [LANE_W-1:0] offset_seg1;
+  logic [LANE_W-1:0] offset_seg0;
+
+  // 2 f2 (S0 - 1) i, the step term of worker i at t = S0 - 1
+  assign offset_seg0 = offset_seg1 - offset_diff;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,9 +311,9 @@ module dzg_qpp_setup
       setup_pos_bank  <= '0;
       setup_diff_bank <= '0;
     end else if (state == SETUP_WORKERS) begin
-      setup_pos_row[0]  <= '0;
+      setup_pos_row[0]  <= down_pos[K_W-1:0];
       setup_pos_row[1]  <= walk_pos[K_W-1:0];
-      setup_diff_row[0] <= g0_mixed[K_W-1:0];
+      setup_diff_row[0] <= down_diff[K_W-1:0];
       setup_diff_row[1] <= walk_diff[K_W-1:0];
       for (int i = 0; i < NW - 1; i++) begin
         setup_pos_bank[0][i]  <= setup_pos_bank[0][i+1];
@@ -269,10 +321,11 @@ module dzg_qpp_setup
         setup_diff_bank[0][i] <= setup_diff_bank[0][i+1];
         setup_diff_bank[1][i] <= setup_diff_bank[1][i+1];
       end
-      setup_pos_bank[0][NW-1] <= offset_pos & setup_bank_mask;
+      setup_pos_bank[0][NW-1]  <= (down_pos[LANE_W+K_W-1:K_W] + offset_pos + offset_seg0)
+                                  & setup_bank_mask;
       setup_pos_bank[1][NW-1]  <= (walk_pos[LANE_W+K_W-1:K_W] + offset_pos + offset_seg1)
                                   & setup_bank_mask;
-      setup_diff_bank[0][NW-1] <= (g0_mixed[LANE_W+K_W-1:K_W] + offset_diff) & setup_bank_mask;
+      setup_diff_bank[0][NW-1] <= (down_diff[LANE_W+K_W-1:K_W] + offset_diff) & setup_bank_mask;
       setup_diff_bank[1][NW-1] <= (walk_diff[LANE_W+K_W-1:K_W] + offset_diff) & setup_bank_mask;
     end
   end

@@ -53,12 +53,14 @@ module dzg_siso_acs
 
   // Log-MAP correction of a modulo difference, T(|d|) of the spec table
   function automatic logic [1:0] correction_of(input metric_t diff);
-    metric_t magnitude;
+    metric_t    magnitude;
+    logic [1:0] correction;
     magnitude = diff[SM_W-1] ? metric_t'(-diff) : diff;
-    if (magnitude == 0) return 2'd3;
-    else if (magnitude <= 3) return 2'd2;
-    else if (magnitude <= 8) return 2'd1;
-    else return 2'd0;
+    if (magnitude == 0) correction = 2'd3;
+    else if (magnitude <= 3) correction = 2'd2;
+    else if (magnitude <= 8) correction = 2'd1;
+    else correction = 2'd0;
+    return correction;
   endfunction
 
   // ===========================================================================

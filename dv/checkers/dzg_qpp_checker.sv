@@ -111,7 +111,7 @@ module dzg_qpp_checker
   assert property (@(posedge clk) disable iff (!checks_on) !setup_q || !qpp_iterctl_ready);
 
   // ===========================================================================
-  // Scoreboard: each (lane, row) of the job read and written once per half-iteration
+  // Scoreboard: each (lane, row) of the job read once, then written once, per half-iteration
   // ===========================================================================
 
   logic [NW-1:0][ROWS-1:0] rd_seen;
@@ -123,18 +123,23 @@ module dzg_qpp_checker
   logic                    hi_start;
   logic                    rd_repeat;
   logic                    wr_repeat;
+  logic                    wr_unread;
 
   assign hi_start = sched_all_step.valid && sched_all_step.seg_first && !sched_all_step.seg;
 
   always_comb begin
     rd_repeat = 1'b0;
     wr_repeat = 1'b0;
+    wr_unread = 1'b0;
     for (int i = 0; i < NW; i++) begin
       if (qpp_all_rd.valid && qpp_all_rd.active[i] && rd_seen[qpp_all_rd.lane[i]][qpp_all_rd.row])
         rd_repeat = 1'b1;
       if (qpp_xbar_wr.valid && qpp_xbar_wr.active[i]
           && wr_seen[qpp_xbar_wr.lane[i]][qpp_xbar_wr.row])
         wr_repeat = 1'b1;
+      if (qpp_xbar_wr.valid && qpp_xbar_wr.active[i]
+          && !rd_seen[qpp_xbar_wr.lane[i]][qpp_xbar_wr.row])
+        wr_unread = 1'b1;
     end
   end
 
@@ -174,6 +179,10 @@ module dzg_qpp_checker
   assert property (@(posedge clk) disable iff (!checks_on) !rd_repeat);
   a_wr_once :
   assert property (@(posedge clk) disable iff (!checks_on) !wr_repeat);
+
+  // a write comes in a later cycle than the read of the same address
+  a_wr_after_rd :
+  assert property (@(posedge clk) disable iff (!checks_on) !wr_unread);
 
   // the writes of a half-iteration end before the next one's first read
   a_rd_complete :

@@ -62,15 +62,18 @@ module tb;
   );
 
   // ===========================================================================
-  // Reference addresses from the permutation table
+  // Reference addresses from the permutation and the access orders
   // ===========================================================================
 
-  logic [15:0] pi_table       [K_MAX];
+  logic [15:0] pi_table           [  K_MAX];
+  logic [15:0] order_table        [2*K_MAX];
   int          job_n;
   int          job_w;
+  int          job_s0;
   int          errors = 0;
   int          rd_checked = 0;
   int          wr_checked = 0;
+  int          halves_checked = 0;
 
   function automatic int workers_of(input int k_value);
     int n = 1;
@@ -80,9 +83,26 @@ module tb;
     return n;
   endfunction
 
-  task automatic check_access(input string side, input lanes_t got, input bit code, input int t);
+  // n-th step of a segment's reads or writes in the order table
+  function automatic int order_step(input bit write, input bit seg, input int n);
+    int base;
+    base = write ? job_w : 0;
+    if (seg) base += job_s0;
+    return int'(order_table[base+n]);
+  endfunction
+
+  function automatic int seg_steps(input bit seg);
+    return seg ? job_w - job_s0 : job_s0;
+  endfunction
+
+  task automatic check_access(input string side, input lanes_t got, input bit code, input int t,
+                              input int control_step);
     int pos, bank, row, fold, per_fold;
     logic [GROUPS-1:0] groups;
+    if (control_step != t) begin
+      $error("%s: step control %0d where the order gives %0d", side, control_step, t);
+      errors++;
+    end
     for (int i = 0; i < NW; i++) begin
       if (got.active[i] != (i < job_n)) begin
         $error("%s t %0d: worker %0d active %b", side, t, i, got.active[i]);
@@ -126,6 +146,21 @@ module tb;
   bit     code_wr;
   bit     code_wr_d1;
   bit     code_wr_d2;
+  bit     hi_open = 1'b0;
+  int     rd_count       [2];
+  int     wr_count       [2];
+  int     hi_steps       [2];
+
+  // every step of both segments read and written in the half-iteration
+  task automatic check_counts(input string when);
+    for (int seg = 0; seg < 2; seg++) begin
+      if (rd_count[seg] != hi_steps[seg] || wr_count[seg] != hi_steps[seg]) begin
+        $error("%s: segment %0d has %0d reads and %0d writes of %0d steps", when, seg,
+               rd_count[seg], wr_count[seg], hi_steps[seg]);
+        errors++;
+      end
+    end
+  endtask
 
   always @(posedge clk) begin
     step_d1    <= step;
@@ -143,12 +178,37 @@ module tb;
                wstep_d2.valid);
         errors++;
       end
+      // the writes of a half-iteration land before the next one's first read
+      if (step_d2.valid && step_d2.seg_first && !step_d2.seg) begin
+        if (hi_open) begin
+          check_counts("half-iteration end");
+          halves_checked++;
+        end
+        hi_open  = 1'b1;
+        hi_steps = '{seg_steps(1'b0), seg_steps(1'b1)};
+        rd_count = '{0, 0};
+        wr_count = '{0, 0};
+      end
       if (rd.valid && step_d2.valid) begin
-        check_access("read", rd, code_rd_d2, int'(step_d2.step));
+        if (rd_count[step_d2.seg] >= seg_steps(step_d2.seg)) begin
+          $error("read beyond the end of segment %0d", step_d2.seg);
+          errors++;
+        end else begin
+          check_access("read", rd, code_rd_d2, order_step(1'b0, step_d2.seg, rd_count[step_d2.seg]),
+                       int'(step_d2.step));
+        end
+        rd_count[step_d2.seg]++;
         rd_checked++;
       end
       if (wr.valid && wstep_d2.valid) begin
-        check_access("write", wr, code_wr_d2, int'(wstep_d2.step));
+        if (wr_count[wstep_d2.seg] >= seg_steps(wstep_d2.seg)) begin
+          $error("write beyond the end of segment %0d", wstep_d2.seg);
+          errors++;
+        end else begin
+          check_access("write", wr, code_wr_d2, order_step(
+                       1'b1, wstep_d2.seg, wr_count[wstep_d2.seg]), int'(wstep_d2.step));
+        end
+        wr_count[wstep_d2.seg]++;
         wr_checked++;
       end
     end
@@ -191,8 +251,11 @@ module tb;
       while (!landed) @(posedge clk);
       path = $sformatf("%s/pi_%0d.hex", dir, cases);
       $readmemh(path, pi_table, 0, k_value - 1);
-      job_n = workers_of(k_value);
-      job_w = k_value / job_n;
+      job_n  = workers_of(k_value);
+      job_w  = k_value / job_n;
+      job_s0 = (job_w + 1) / 2;
+      path   = $sformatf("%s/order_%0d_w%0d.hex", dir, cases, job_w);
+      $readmemh(path, order_table, 0, 2 * job_w - 1);
       @(posedge clk);
       setup       <= 1'b1;
       f1          <= QPP_W'(f1_value);
@@ -210,13 +273,15 @@ module tb;
     $fclose(fd);
     while (!landed) @(posedge clk);
     repeat (4) @(posedge clk);
+    check_counts("last half-iteration");
+    halves_checked++;
     if (!dut.u_qpp_checker.last_complete()) begin
       $error("last half-iteration incomplete");
       errors++;
     end
-    $display("tb_qpp: %0d cases, %0d reads and %0d writes checked, %0d errors", cases, rd_checked,
-             wr_checked, errors);
-    if (errors != 0 || rd_checked == 0 || wr_checked == 0) begin
+    $display("tb_qpp: %0d cases, %0d half-iterations, %0d reads and %0d writes checked, %0d errors",
+             cases, halves_checked, rd_checked, wr_checked, errors);
+    if (errors != 0 || rd_checked == 0 || wr_checked == 0 || halves_checked != cases * halves) begin
       $display("TEST %s FAIL", test_name);
       $fatal(1, "%0d errors", errors);
     end
