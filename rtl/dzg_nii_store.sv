@@ -18,10 +18,11 @@ module dzg_nii_store
 
   // Timing, from the control time c of the step that carries the entry:
   //   read   RAM read at c + IN_LAT - 2, worker port from c + IN_LAT
-  //   write  worker port at c + WrLat (the beta one step into the window),
-  //          RAM write one cycle later
-  // The entry is read for the acquisition step of the window before and
-  // rewritten by the backward pass of its own window, 32 cycles later.
+  //   write  worker port at c + WrLat (the vector one step into the window,
+  //          beta in segment 1 and alpha in segment 0), RAM write one cycle
+  //          later
+  // The entry is read for the acquisition step of the window before in stream
+  // order and rewritten by the window pass of its own window, 32 cycles later.
   localparam int RdLat = IN_LAT - 2;
   localparam int WrLat = IN_LAT + 4 * WIN_LEN + 2;
   localparam int RowW = GROUP_SIZE * NII_VEC_W;
@@ -43,8 +44,10 @@ module dzg_nii_store
 
   // first group of a fold
   function automatic int fold_base(input logic [NLOG_W-1:0] n_log2, input logic [FOLD_W-1:0] fold);
-    if (int'(n_log2) > $clog2(GROUP_SIZE)) return int'(fold) << (int'(n_log2) - $clog2(GROUP_SIZE));
-    else return int'(fold);
+    int base;
+    if (int'(n_log2) > $clog2(GROUP_SIZE)) base = int'(fold) << (int'(n_log2) - $clog2(GROUP_SIZE));
+    else base = int'(fold);
+    return base;
   endfunction
 
   logic [NLOG_W-1:0] n_log2;

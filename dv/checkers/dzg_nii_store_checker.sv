@@ -12,7 +12,10 @@ module dzg_nii_store_checker
     input logic [   NLOG_W-1:0] n_log2,
     input logic                 queue_push,
     input logic [   FOLD_W-1:0] queue_fold,
+    input logic [NII_ROW_W-1:0] queue_row,
     input logic                 queue_pop,
+    input logic [   FOLD_W-1:0] pop_fold,
+    input logic [NII_ROW_W-1:0] pop_row,
     input logic [   GROUPS-1:0] rd_group_en,
     input logic [NII_ROW_W-1:0] rd_row,
     input logic                 wr_valid,
@@ -58,6 +61,31 @@ module dzg_nii_store_checker
   assert property (@(posedge clk) disable iff (!checks_on) queue_pop |-> queued > 0 || queue_push)
   else $error("NII write without a queued location");
 
+  // Each entry is read once and then rewritten before its next read, whatever
+  // the segment and the decoder
+  bit read_open[1<<FOLD_W][1<<NII_ROW_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (read_open[fold, row]) read_open[fold][row] <= 1'b0;
+    end else if (checks_on) begin
+      if (queue_pop) begin
+        a_write_after_read :
+        assert (read_open[pop_fold][pop_row])
+        else $error("NII entry fold %0d row %0d rewritten without a read", pop_fold, pop_row);
+        read_open[pop_fold][pop_row] <= 1'b0;
+      end
+      if (queue_push) begin
+        a_read_once :
+        assert (!read_open[queue_fold][queue_row]
+                || (queue_pop && (pop_fold == queue_fold) && (pop_row == queue_row)))
+        else
+          $error("NII entry fold %0d row %0d read twice before its write", queue_fold, queue_row);
+        read_open[queue_fold][queue_row] <= 1'b1;
+      end
+    end
+  end
+
   // ===========================================================================
   // RAM ports
   // ===========================================================================
@@ -82,7 +110,10 @@ bind dzg_nii_store dzg_nii_store_checker #(
     .n_log2     (n_log2),
     .queue_push (rd_d[1].valid),
     .queue_fold (rd_d[1].at.fold),
+    .queue_row  (rd_d[1].at.row),
     .queue_pop  (wr_due_d[WrLat]),
+    .pop_fold   (wr_access.fold),
+    .pop_row    (wr_access.row),
     .rd_group_en(rd_group_en),
     .rd_row     (rd_d[RdLat].at.row),
     .wr_valid   (wr_valid_q),
