@@ -212,6 +212,9 @@ package dzg_pkg;
   // Schedule
   // ===========================================================================
 
+  // Segment 0 reads down from step S0 - 1 and segment 1 up from S0. The flags
+  // follow the read order, so the last read of a segment 0 window is its
+  // lowest step.
   typedef struct packed {
     logic                 valid;
     logic                 seg;
@@ -225,6 +228,8 @@ package dzg_pkg;
     logic [NII_ROW_W-1:0] nii_row;
   } step_t;
 
+  // A window is written in the reverse of its read order, ascending in
+  // segment 0 and descending in segment 1.
   typedef struct packed {
     logic                 valid;
     logic                 seg;
@@ -264,7 +269,7 @@ package dzg_pkg;
     geom_t geom;
     geom.n_log2 = '0;
     for (int i = 1; i <= 5; i++) begin
-      if (((1 << i) <= NW) && ((int'(k) % (1 << i)) == 0) && ((int'(k) >> i) >= 32)) begin
+      if (((1 << i) <= NW) && ((k & K_W'((1 << i) - 1)) == '0) && ((k >> i) >= K_W'(32))) begin
         geom.n_log2 = NLOG_W'(i);
       end
     end
