@@ -49,6 +49,7 @@ module tb;
   logic                hb_wr_d2;
   logic                hb_drop;
   logic                hb_drop_half;
+  string               test_name;
 
   always #1 clk = !clk;
 
@@ -392,8 +393,6 @@ module tb;
     d.llr_half  = n[0];
     return d;
   endfunction
-
-  string test_name;
 
   initial begin
     int jobs;
