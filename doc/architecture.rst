@@ -173,44 +173,71 @@ the workers use the uniform vector instead of any stored value.
 3.5 CRC early stop
 ------------------
 
-The in-loop CRC keeps one remainder per worker and segment, updated with 16
-hard decisions at the end of every window (R x^16 + w mod g). A short first
-window is padded with leading zeros, which is exact because it comes first.
+The in-loop CRC keeps one remainder per worker and segment, so that the
+workers need no common bit order. A window's hard decisions are gathered into
+a 16-bit word and folded into the remainder at the window's last write.
+Segment 1 writes its windows from the middle upward, each from its top step
+down, and folds as R x^16 + w mod g. A short first window is padded with
+leading zeros, which is exact because it comes first.
+
+Segment 0 writes its windows from the middle downward, each from its lowest
+step up, so its bit weights grow as the windows arrive. Window m (m = 0 at
+the middle) adds w_m P_m mod g to the remainder, where w_m is the window's
+own value, P_0 = 1, P_1 = x^f0 for a first window of f0 steps, and
+P_(m+1) = P_m x^16. This needs no inverse of x, so the generator can be any
+24-bit value, also one without the x^0 term. The workers' windows are in lock
+step, so one serial walk serves all of them. It produces the 16 columns
+x^j P_(m+1) one per cycle after each window end, and it is done long before
+the next window end, which comes at least 32 cycles later.
+
 At the end of D1 the remainders are combined by Horner's rule over the
 workers, one worker per cycle, as the sum over i of
-x^((N - 1 - i) W) (R_i0 x^S1 + R_i1). The powers of x that this needs are
-made by a serial walk at job start, which ends before the first D1 does. The
-verdict is known N + 4 cycles after the last D1 output.
+x^((N - 1 - i) W) (R_i0 x^S1 + R_i1). The other powers of x that the folds
+and the combine need are made by a serial walk at job start, which ends
+before the first D1 does. The verdict is known N + 4 cycles after the last
+D1 output.
 
 The workers never stall for the verdict. Every hard-bit write to egress
-passes a delay queue of HB_LAT = 34 cycles, longer than the verdict latency
-counted from the first hard-bit write of the following D2 (18 cycles at
-K = 1,088, where the first window has one step). On a pass the queued writes
-of that D2 are dropped, the D2 runs to its end so that no stale extrinsic
-write reaches the next job, and the job's done goes to egress HB_LAT cycles
-after its last write has landed. The extrinsic write itself is not delayed.
+passes a delay queue of HB_LAT = 34 cycles. The verdict must come before the
+first hard-bit write of the following D2 leaves the queue. The following
+table gives the verdict time, counted from that write, at the block sizes
+where it is latest and earliest.
+
+=======  ==  ===  =====================  ===========================
+K        N   W    First window (steps)   Verdict after first write
+=======  ==  ===  =====================  ===========================
+1,088    32  34   1                      17 cycles
+6,144    32  192  16                     -13 cycles
+=======  ==  ===  =====================  ===========================
+
+On a pass the queued writes of that D2 are dropped, the D2 runs to its end so
+that no stale extrinsic write reaches the next job, and the job's done goes
+to egress HB_LAT cycles after its last write has landed. The extrinsic write
+itself is not delayed.
 
 3.6 Boundary schedule study
 ---------------------------
 
 At K = 1,024 with 32 workers every segment is one 16-step window, so the
 accuracy loss sits at the 63 segment boundaries. The schedules below were
-modelled as study options of the reference model and none is built. A
-segment is up when it streams alpha from its start with windowed beta passes
-one window behind (the schedule of 3.1 to 3.4) and down when it streams beta
-from its end with windowed alpha passes popping betas from the LIFO. The
-schedules are:
+modelled as options of the reference model. The mirror schedule is the
+specified decoder (interface specification, section 4.3) and the others are
+study schedules that are not built. A segment is up when it streams alpha from
+its start with windowed beta passes one window behind, and down when it
+streams beta from its end with windowed alpha passes popping betas from the
+LIFO. The schedules are:
 
-* present: both segments up.
-* acquisition at segment ends (L = 8): the next segment runs an 8-step dummy
-  backward pass over its own first 8 steps, from its previous-iteration
-  beta(8) inside the segment, and hands beta at its start over in place of
-  the stored value.
-* opposite: segment 0 up and segment 1 down, so the middle of every worker
-  starts both windowed passes from the fresh stream ends of the same
-  half-iteration.
-* mirror: segment 0 down from the middle and segment 1 up from the middle,
-  so the worker boundaries are fresh instead.
+* mirror (specified): segment 0 down from the middle and segment 1 up from the
+  middle, so the worker boundaries start both windowed passes from the
+  neighbours' fresh stream ends of the same half-iteration.
+* previous: both segments up, the schedule this block had before the mirror
+  schedule.
+* acquisition at segment ends (L = 8): the previous schedule, where the next
+  segment runs an 8-step dummy backward pass over its own first 8 steps, from
+  its previous-iteration beta(8) inside the segment, and hands beta at its
+  start over in place of the stored value.
+* opposite: segment 0 up and segment 1 down, so the middle of every worker is
+  fresh instead.
 * alternating: opposite and mirror in turn, per decoder.
 * opposite, acquired stream starts (L, J): the stream start at a worker
   boundary is acquired by an L-step dummy pass over the neighbour's steps
@@ -240,27 +267,32 @@ W = 40), against limits of 80, 81 and 88 cycles.
 Schedule                         Fixed    Fixed gap  Float gap   Cycles       Added per worker
                                  (dB)     (dB)       (dB)
 ===============================  =======  =========  ==========  ===========  ===============================
-Present, 32 workers              1.008    0.464      0.446       78, 80, 86   None
-Present, 16 workers              0.845    0.301      \-          \-           \-
-Present, 8 workers               0.758    0.214      \-          \-           \-
-Present, 1 worker                0.703    0.159      0.156       \-           \-
-Acquisition at ends, L = 8       0.779    0.235      0.218       78, 80, 86   Backward ACSO, 8 x 14-bit
-                                                                              input buffer per segment
-Opposite                         0.759    0.216      0.173       78, 80, 86   Direction muxes on 3 ACSOs,
+Mirror, 32 workers (specified)   0.734    0.190      0.197       78, 80, 86   Direction muxes on 3 ACSOs,
                                                                               descending read and write
                                                                               heads
-Mirror                           0.734    0.190      \-          78, 80, 86   As opposite
-Alternating                      0.781    0.237      0.210       78, 80, 86   As opposite, stream-written
+Mirror, 16 workers               0.749    0.205      \-          \-           \-
+Mirror, 8 workers                0.723    0.179      \-          \-           \-
+Mirror, 1 worker                 0.690    0.146      \-          \-           \-
+Previous, 32 workers             1.008    0.464      0.446       78, 80, 86   None
+Previous, 16 workers             0.845    0.301      \-          \-           \-
+Previous, 8 workers              0.758    0.214      \-          \-           \-
+Previous, 1 worker               0.703    0.159      0.156       \-           \-
+Acquisition at ends, L = 8       0.779    0.235      0.218       78, 80, 86   Backward ACSO, 8 x 14-bit
+                                                                              input buffer per segment
+Opposite                         0.759    0.216      0.173       78, 80, 86   As mirror
+Alternating                      0.781    0.237      0.210       78, 80, 86   As mirror, stream-written
                                                                               NII entries
-Opposite, acquired starts 6, 9   0.645    0.102      0.079       78, 80, 78   As opposite, dummy and fix-up
+Opposite, acquired starts 6, 9   0.645    0.102      0.079       78, 80, 78   As mirror, dummy and fix-up
                                                                               ACSOs, 9 x 80-bit side buffer
                                                                               and 6 x 14-bit input buffer
                                                                               per segment
 Opposite, acquired starts 8, 7   0.641    0.097      \-          78, 80, 78   As above with 8 and 7
 ===============================  =======  =========  ==========  ===========  ===============================
 
-A point near 10% BLER holds about 40 block errors, so differences under
-about 0.03 dB are not significant.
+The mirror row with 32 workers is the ``Log-MAP`` decoder of ``make
+accuracy``, which fails when its gap exceeds the 0.2 dB target. A point near
+10% BLER holds about 40 block errors, so differences under about 0.03 dB are
+not significant.
 
 4. Units
 ========
