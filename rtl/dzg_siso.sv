@@ -42,7 +42,7 @@ module dzg_siso
   } ctrl_t;
 
   typedef struct packed {
-    logic [STATES-1:1][SM_W-1:0] alpha;
+    logic [STATES-1:1][SM_W-1:0] metric;
     logic signed [BM_W-1:0]      bm_sys;
     logic signed [BM_W-1:0]      bm_both;
     logic signed [LLR_W-1:0]     par;
@@ -158,38 +158,44 @@ module dzg_siso
   // Segment boundary vectors
   // ===========================================================================
 
-  // One copy per code and segment. Every read of the previous iteration's
-  // value (a segment start) comes before the write of the new one (a segment
-  // end) in the same half-iteration, so the copy is updated in place.
-  nii_vec_t [1:0][1:0] alpha_end_q;
-  nii_vec_t [1:0][1:0] beta_start_q;
-  nii_vec_t            fwd_init_q;
-  nii_vec_t [1:0]      seg_end_q;
-  nii_vec_t            nii_q;
-  logic                load_init;
-  logic                load_nii;
+  // alpha(S0) and beta(S0) of each code come from the window passes over the
+  // first windows and start the streams of the next half-iteration of the
+  // code. Both streams load them in their first slot, before the window passes
+  // rewrite them, so one copy per code is enough.
+  nii_vec_t [1:0] alpha_mid_q;
+  nii_vec_t [1:0] beta_mid_q;
+  nii_vec_t [1:0] stream_end_q;
+  nii_vec_t       stream_init_q;
+  nii_vec_t [1:0] window_edge;
+  nii_vec_t       nii_q;
+  logic           load_init;
+  logic           load_nii;
 
-  assign siso_next_alpha = alpha_end_q[1][cfg_q.code];
-  assign siso_prev_beta = beta_start_q[0][cfg_q.code];
+  // beta at step 0 and alpha at step W, for the neighbours' last windows
+  assign siso_prev_beta = stream_end_q[0];
+  assign siso_next_alpha = stream_end_q[1];
 
   assign load_init = ctrl_in.valid && ctrl_in.seg_first;
   assign load_nii = ctrl_in.valid && ctrl_in.win_first && !ctrl_in.seg_first;
 
   always_ff @(posedge clk) begin
     if (load_init) begin
-      if (!ctrl_in.seg) begin
-        if (WORKER == 0) fwd_init_q <= KnownVec;
-        else fwd_init_q <= cfg_q.first_of_code ? '0 : siso_prev_alpha;
-        seg_end_q[0] <= cfg_q.first_of_code ? '0 : beta_start_q[1][cfg_q.code];
-      end else begin
-        fwd_init_q <= cfg_q.first_of_code ? '0 : alpha_end_q[0][cfg_q.code];
-        if (worker_last_q) seg_end_q[1] <= tail_siso_beta[cfg_q.code];
-        else seg_end_q[1] <= cfg_q.first_of_code ? '0 : siso_next_beta;
-      end
+      if (cfg_q.first_of_code) stream_init_q <= '0;
+      else if (!ctrl_in.seg) stream_init_q <= beta_mid_q[cfg_q.code];
+      else stream_init_q <= alpha_mid_q[cfg_q.code];
     end
     if (load_nii) begin
       nii_q <= cfg_q.first_of_code ? '0 : nii_siso_rd_data;
     end
+  end
+
+  // The neighbour vectors are taken in the cycle of the last window's first
+  // pop. The tail vectors hold for the whole job.
+  always_comb begin
+    if (WORKER == 0) window_edge[0] = KnownVec;
+    else window_edge[0] = siso_prev_alpha;
+    if (worker_last_q) window_edge[1] = tail_siso_beta[cfg_q.code];
+    else window_edge[1] = siso_next_beta;
   end
 
   // ===========================================================================
@@ -219,35 +225,37 @@ module dzg_siso
   );
 
   // ===========================================================================
-  // Forward recursion and LIFO push
+  // Stream recursion and LIFO push
   // ===========================================================================
 
-  sm_vec_t alpha_b1;
-  logic    fwd_valid_out;
-  sm_vec_t fwd_metric_out;
+  // Segment 0 streams beta downward and segment 1 alpha upward. Each step
+  // pushes the metric it starts from, beta(k + 1) or alpha(k).
+  sm_vec_t stream_b1;
+  logic    stream_valid_out;
+  sm_vec_t stream_metric_out;
   entry_t  push_entry_b1;
 
-  assign alpha_b1 = ctrl_b1.seg_first ? metric_of(fwd_init_q) : fwd_metric_out;
+  assign stream_b1 = ctrl_b1.seg_first ? metric_of(stream_init_q) : stream_metric_out;
 
   dzg_siso_acs #(
-      .BACKWARD(1'b0),
-      .BM_W    (BM_W)
-  ) u_fwd (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_alg       (cfg_q.alg),
-      .acs_in_valid  (ctrl_b1.valid),
-      .acs_in_metric (alpha_b1),
-      .acs_in_bm_sys (bm_sys_b1),
-      .acs_in_bm_par (bm_par_b1),
-      .acs_in_bm_both(bm_both_b1),
-      .acs_out_valid (fwd_valid_out),
-      .acs_out_metric(fwd_metric_out)
+      .BM_W(BM_W)
+  ) u_stream (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_alg        (cfg_q.alg),
+      .acs_in_valid   (ctrl_b1.valid),
+      .acs_in_backward(!ctrl_b1.seg),
+      .acs_in_metric  (stream_b1),
+      .acs_in_bm_sys  (bm_sys_b1),
+      .acs_in_bm_par  (bm_par_b1),
+      .acs_in_bm_both (bm_both_b1),
+      .acs_out_valid  (stream_valid_out),
+      .acs_out_metric (stream_metric_out)
   );
 
   always_comb begin
     for (int s = 1; s < STATES; s++) begin
-      push_entry_b1.alpha[s] = alpha_b1[s] - alpha_b1[0];
+      push_entry_b1.metric[s] = stream_b1[s] - stream_b1[0];
     end
     push_entry_b1.bm_sys    = bm_sys_b1;
     push_entry_b1.bm_both   = bm_both_b1;
@@ -256,28 +264,28 @@ module dzg_siso
     push_entry_b1.hard_prev = hard_prev_b1;
   end
 
-  // alpha at the end of a segment, two cycles after its last step
-  logic [2:1] fwd_end_d;
-  logic [2:1] fwd_end_seg_d;
+  // stream end, two cycles after the segment's last step
+  logic [2:1] stream_end_d;
+  logic [2:1] stream_end_seg_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_end_d     <= '0;
-      fwd_end_seg_d <= '0;
+      stream_end_d     <= '0;
+      stream_end_seg_d <= '0;
     end else begin
-      fwd_end_d     <= {fwd_end_d[1], ctrl_b1.valid && ctrl_b1.seg_last && ctrl_b1.win_last};
-      fwd_end_seg_d <= {fwd_end_seg_d[1], ctrl_b1.seg};
+      stream_end_d     <= {stream_end_d[1], ctrl_b1.valid && ctrl_b1.seg_last && ctrl_b1.win_last};
+      stream_end_seg_d <= {stream_end_seg_d[1], ctrl_b1.seg};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fwd_end_d[2] && fwd_valid_out) begin
-      alpha_end_q[fwd_end_seg_d[2]][cfg_q.code] <= boundary_of(fwd_metric_out);
+    if (stream_end_d[2] && stream_valid_out) begin
+      stream_end_q[stream_end_seg_d[2]] <= boundary_of(stream_metric_out);
     end
   end
 
   // ===========================================================================
-  // Alpha LIFO
+  // Stream metric LIFO
   // ===========================================================================
 
   logic                pop_valid_l1;
@@ -325,76 +333,80 @@ module dzg_siso
   sm_vec_t acq_metric_out;
 
   dzg_siso_acs #(
-      .BACKWARD(1'b1),
-      .BM_W    (BM_W)
+      .BM_W(BM_W)
   ) u_acq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_alg       (cfg_q.alg),
-      .acs_in_valid  (ctrl_b1.valid && ctrl_b1.win_first && !ctrl_b1.seg_first),
-      .acs_in_metric (metric_of(nii_q)),
-      .acs_in_bm_sys (bm_sys_b1),
-      .acs_in_bm_par (bm_par_b1),
-      .acs_in_bm_both(bm_both_b1),
-      .acs_out_valid (acq_valid_out),
-      .acs_out_metric(acq_metric_out)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_alg        (cfg_q.alg),
+      .acs_in_valid   (ctrl_b1.valid && ctrl_b1.win_first && !ctrl_b1.seg_first),
+      .acs_in_backward(ctrl_b1.seg),
+      .acs_in_metric  (metric_of(nii_q)),
+      .acs_in_bm_sys  (bm_sys_b1),
+      .acs_in_bm_par  (bm_par_b1),
+      .acs_in_bm_both (bm_both_b1),
+      .acs_out_valid  (acq_valid_out),
+      .acs_out_metric (acq_metric_out)
   );
 
   // ===========================================================================
-  // Backward recursion
+  // Window pass
   // ===========================================================================
 
-  // A window starts from the segment-end vector when it is the segment's last
-  // and from the acquisition step otherwise
-  sm_vec_t beta_l1;
-  logic    bwd_valid_out;
-  sm_vec_t bwd_metric_out;
+  // Segment 0 runs alpha upward and segment 1 beta downward. A window starts
+  // from the neighbour or edge vector when it is the segment's last and from
+  // the acquisition step otherwise.
+  sm_vec_t window_l1;
+  logic    window_valid_out;
+  sm_vec_t window_metric_out;
 
   always_comb begin
-    if (!pop_first_l1) beta_l1 = bwd_metric_out;
-    else if (pop_last_win_l1) beta_l1 = metric_of(seg_end_q[pop_seg_l1]);
-    else beta_l1 = acq_metric_out;
+    if (!pop_first_l1) window_l1 = window_metric_out;
+    else if (pop_last_win_l1) window_l1 = metric_of(window_edge[pop_seg_l1]);
+    else window_l1 = acq_metric_out;
   end
 
   dzg_siso_acs #(
-      .BACKWARD(1'b1),
-      .BM_W    (BM_W)
-  ) u_bwd (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_alg       (cfg_q.alg),
-      .acs_in_valid  (pop_valid_l1),
-      .acs_in_metric (beta_l1),
-      .acs_in_bm_sys (pop_entry_l1.bm_sys),
-      .acs_in_bm_par (BM_W'(pop_entry_l1.par)),
-      .acs_in_bm_both(pop_entry_l1.bm_both),
-      .acs_out_valid (bwd_valid_out),
-      .acs_out_metric(bwd_metric_out)
+      .BM_W(BM_W)
+  ) u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_alg        (cfg_q.alg),
+      .acs_in_valid   (pop_valid_l1),
+      .acs_in_backward(pop_seg_l1),
+      .acs_in_metric  (window_l1),
+      .acs_in_bm_sys  (pop_entry_l1.bm_sys),
+      .acs_in_bm_par  (BM_W'(pop_entry_l1.par)),
+      .acs_in_bm_both (pop_entry_l1.bm_both),
+      .acs_out_valid  (window_valid_out),
+      .acs_out_metric (window_metric_out)
   );
 
-  // beta at a segment start and one step into an inner window
-  logic [2:1] bwd_start_d;
-  logic [2:1] bwd_nii_d;
-  logic [2:1] bwd_seg_d;
+  // The first window's pass ends at S0, and one step before the end of any
+  // other window's pass gives the entry of the window above (segment 0,
+  // alpha(lo - 1)) or below (segment 1, beta(b + 1))
+  logic [2:1] window_mid_d;
+  logic [2:1] window_nii_d;
+  logic [2:1] window_seg_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bwd_start_d <= '0;
-      bwd_nii_d   <= '0;
-      bwd_seg_d   <= '0;
+      window_mid_d <= '0;
+      window_nii_d <= '0;
+      window_seg_d <= '0;
     end else begin
-      bwd_start_d <= {bwd_start_d[1], pop_valid_l1 && pop_last_l1 && pop_first_win_l1};
-      bwd_nii_d   <= {bwd_nii_d[1], pop_valid_l1 && pop_second_l1 && !pop_first_win_l1};
-      bwd_seg_d   <= {bwd_seg_d[1], pop_seg_l1};
+      window_mid_d <= {window_mid_d[1], pop_valid_l1 && pop_last_l1 && pop_first_win_l1};
+      window_nii_d <= {window_nii_d[1], pop_valid_l1 && pop_second_l1 && !pop_first_win_l1};
+      window_seg_d <= {window_seg_d[1], pop_seg_l1};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bwd_start_d[2] && bwd_valid_out) begin
-      beta_start_q[bwd_seg_d[2]][cfg_q.code] <= boundary_of(bwd_metric_out);
+    if (window_mid_d[2] && window_valid_out) begin
+      if (!window_seg_d[2]) alpha_mid_q[cfg_q.code] <= boundary_of(window_metric_out);
+      else beta_mid_q[cfg_q.code] <= boundary_of(window_metric_out);
     end
-    if (bwd_nii_d[2] && bwd_valid_out) begin
-      siso_nii_wr_data <= boundary_of(bwd_metric_out);
+    if (window_nii_d[2] && window_valid_out) begin
+      siso_nii_wr_data <= boundary_of(window_metric_out);
     end
   end
 
@@ -413,8 +425,9 @@ module dzg_siso
       .rst_n           (rst_n),
       .cfg_alg         (cfg_q.alg),
       .llr_in_valid    (pop_valid_l1),
-      .llr_in_alpha    (pop_entry_l1.alpha),
-      .llr_in_beta     (beta_l1),
+      .llr_in_down     (!pop_seg_l1),
+      .llr_in_stream   (pop_entry_l1.metric),
+      .llr_in_window   (window_l1),
       .llr_in_bm_sys   (pop_entry_l1.bm_sys),
       .llr_in_par      (pop_entry_l1.par),
       .llr_in_sys      (pop_entry_l1.ls),

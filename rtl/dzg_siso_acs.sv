@@ -5,13 +5,13 @@
 module dzg_siso_acs
   import dzg_pkg::*;
 #(
-    parameter bit BACKWARD = 1'b0,
-    parameter int BM_W     = 8
+    parameter int BM_W = 8
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
     input  alg_e                   cfg_alg,
     input  logic                   acs_in_valid,
+    input  logic                   acs_in_backward,
     input  sm_vec_t                acs_in_metric,
     input  logic signed [BM_W-1:0] acs_in_bm_sys,
     input  logic signed [BM_W-1:0] acs_in_bm_par,
@@ -67,6 +67,12 @@ module dzg_siso_acs
   // Stage 1: add both candidates and their difference
   // ===========================================================================
 
+  // The direction changes from cycle to cycle, so only the metric and branch
+  // operands of each adder are selected and the adders are shared.
+  metric_t [STATES-1:0] source0_s1;
+  metric_t [STATES-1:0] source1_s1;
+  metric_t [STATES-1:0] gamma0_s1;
+  metric_t [STATES-1:0] gamma1_s1;
   metric_t [STATES-1:0] cand0_s1;
   metric_t [STATES-1:0] cand1_s1;
   metric_t [STATES-1:0] diff_s1;
@@ -77,19 +83,23 @@ module dzg_siso_acs
 
   always_comb begin
     for (int s = 0; s < STATES; s++) begin
-      if (BACKWARD) begin
-        cand0_s1[s] = acs_in_metric[next_of(s, 0)] +
-            gamma_of(s, 0, acs_in_bm_sys, acs_in_bm_par, acs_in_bm_both);
-        cand1_s1[s] = acs_in_metric[next_of(s, 1)] +
-            gamma_of(s, 1, acs_in_bm_sys, acs_in_bm_par, acs_in_bm_both);
+      if (acs_in_backward) begin
+        source0_s1[s] = acs_in_metric[next_of(s, 0)];
+        source1_s1[s] = acs_in_metric[next_of(s, 1)];
+        gamma0_s1[s]  = gamma_of(s, 0, acs_in_bm_sys, acs_in_bm_par, acs_in_bm_both);
+        gamma1_s1[s]  = gamma_of(s, 1, acs_in_bm_sys, acs_in_bm_par, acs_in_bm_both);
       end else begin
         // predecessors of s are 2 (s mod 4) and 2 (s mod 4) + 1
-        cand0_s1[s] = acs_in_metric[2*(s%4)] +
-            gamma_of(2 * (s % 4), (s >> 2) ^ (s % 2), acs_in_bm_sys, acs_in_bm_par, acs_in_bm_both);
-        cand1_s1[s] = acs_in_metric[2*(s%4)+1] + gamma_of(
-            2 * (s % 4) + 1, (s >> 2) ^ (s % 2) ^ 1, acs_in_bm_sys, acs_in_bm_par, acs_in_bm_both);
+        source0_s1[s] = acs_in_metric[2*(s&3)];
+        source1_s1[s] = acs_in_metric[2*(s&3)+1];
+        gamma0_s1[s] =
+            gamma_of(2 * (s & 3), (s >> 2) ^ (s & 1), acs_in_bm_sys, acs_in_bm_par, acs_in_bm_both);
+        gamma1_s1[s] = gamma_of(2 * (s & 3) + 1, (s >> 2) ^ (s & 1) ^ 1, acs_in_bm_sys,
+                                acs_in_bm_par, acs_in_bm_both);
       end
-      diff_s1[s] = cand0_s1[s] - cand1_s1[s];
+      cand0_s1[s] = source0_s1[s] + gamma0_s1[s];
+      cand1_s1[s] = source1_s1[s] + gamma1_s1[s];
+      diff_s1[s]  = cand0_s1[s] - cand1_s1[s];
     end
   end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// dzg_siso_lifo.sv : alpha LIFO, two windows per segment
+// dzg_siso_lifo.sv : stream metric LIFO, two windows per segment
 // =============================================================================
 
 module dzg_siso_lifo

@@ -11,8 +11,9 @@ module dzg_siso_llr
     input  logic                               rst_n,
     input  alg_e                               cfg_alg,
     input  logic                               llr_in_valid,
-    input  logic        [STATES-1:1][SM_W-1:0] llr_in_alpha,
-    input  sm_vec_t                            llr_in_beta,
+    input  logic                               llr_in_down,
+    input  logic        [STATES-1:1][SM_W-1:0] llr_in_stream,
+    input  sm_vec_t                            llr_in_window,
     input  logic signed [  BM_W-1:0]           llr_in_bm_sys,
     input  logic signed [ LLR_W-1:0]           llr_in_par,
     input  logic signed [ LLR_W-1:0]           llr_in_sys,
@@ -100,18 +101,25 @@ module dzg_siso_llr
   // L1: normalize and add the sixteen terms
   // ===========================================================================
 
+  norm_t [STATES-1:0]             stream_norm_l1;
+  norm_t [STATES-1:0]             window_norm_l1;
   norm_t [STATES-1:0]             alpha_norm_l1;
   norm_t [STATES-1:0]             beta_norm_l1;
   term_t [       1:0][STATES-1:0] term_l1;
   term_t [       1:0][STATES-1:0] term_l2;
 
   always_comb begin
-    alpha_norm_l1[0] = '0;
-    beta_norm_l1[0]  = '0;
+    stream_norm_l1[0] = '0;
+    window_norm_l1[0] = '0;
     for (int s = 1; s < STATES; s++) begin
-      alpha_norm_l1[s] = llr_in_alpha[s];
-      beta_norm_l1[s]  = llr_in_beta[s] - llr_in_beta[0];
+      stream_norm_l1[s] = llr_in_stream[s];
+      window_norm_l1[s] = llr_in_window[s] - llr_in_window[0];
     end
+
+    // segment 0 pops beta(k + 1) and runs alpha(k) in the window pass
+    alpha_norm_l1 = llr_in_down ? window_norm_l1 : stream_norm_l1;
+    beta_norm_l1  = llr_in_down ? stream_norm_l1 : window_norm_l1;
+
     for (int u = 0; u < 2; u++) begin
       for (int s = 0; s < STATES; s++) begin
         term_l1[u][s] = term_t'(alpha_norm_l1[s]) + term_t'(beta_norm_l1[next_of(s, u)]);
