@@ -10,19 +10,27 @@ module dzg_siso_checker
     input logic                            iterctl_all_hi_pre,
     input logic                            cfg_take,
     input logic                            worker_active_q,
-    input logic                            fwd_valid_out,
-    input sm_vec_t                         fwd_metric_out,
+    input step_t                           sched_all_step,
+    input logic                            stream_valid_out,
+    input sm_vec_t                         stream_metric_out,
+    input logic                            stream_end_capture,
+    input logic                            stream_end_seg,
     input logic                            acq_valid_out,
     input sm_vec_t                         acq_metric_out,
-    input logic                            bwd_valid_out,
-    input sm_vec_t                         bwd_metric_out,
+    input logic                            window_valid_out,
+    input sm_vec_t                         window_metric_out,
     input logic                            pop_valid_l1,
+    input logic                            pop_seg_l1,
     input logic                            pop_first_l1,
     input logic                            pop_last_win_l1,
     input logic                            llr_valid,
     input logic                            lifo_push,
+    input logic                            lifo_push_seg,
+    input logic                            lifo_push_win_last,
     input logic    [$clog2(4*WIN_LEN)-1:0] lifo_push_addr,
     input logic                            lifo_pop,
+    input logic                            lifo_pop_seg,
+    input logic                            lifo_pop_start,
     input logic    [$clog2(4*WIN_LEN)-1:0] lifo_pop_addr,
     input logic    [                  1:0] lifo_pop_now
 );
@@ -59,33 +67,33 @@ module dzg_siso_checker
     return high - low;
   endfunction
 
-  int fwd_spread;
+  int stream_spread;
   int acq_spread;
-  int bwd_spread;
+  int window_spread;
 
   always_comb begin
-    fwd_spread = spread_of(fwd_metric_out);
-    acq_spread = spread_of(acq_metric_out);
-    bwd_spread = spread_of(bwd_metric_out);
+    stream_spread = spread_of(stream_metric_out);
+    acq_spread    = spread_of(acq_metric_out);
+    window_spread = spread_of(window_metric_out);
   end
 
-  a_fwd_spread :
+  a_stream_spread :
   assert property (@(posedge clk) disable iff (!checks_on)
-    fwd_valid_out && worker_active_q |-> fwd_spread < (1 << (SM_W - 1)))
-  else $error("forward metric spread %0d", fwd_spread);
+    stream_valid_out && worker_active_q |-> stream_spread < (1 << (SM_W - 1)))
+  else $error("stream metric spread %0d", stream_spread);
 
   a_acq_spread :
   assert property (@(posedge clk) disable iff (!checks_on)
     acq_valid_out && worker_active_q |-> acq_spread < (1 << (SM_W - 1)))
   else $error("acquisition metric spread %0d", acq_spread);
 
-  a_bwd_spread :
+  a_window_spread :
   assert property (@(posedge clk) disable iff (!checks_on)
-    bwd_valid_out && worker_active_q |-> bwd_spread < (1 << (SM_W - 1)))
-  else $error("backward metric spread %0d", bwd_spread);
+    window_valid_out && worker_active_q |-> window_spread < (1 << (SM_W - 1)))
+  else $error("window pass metric spread %0d", window_spread);
 
   // ===========================================================================
-  // Alpha LIFO
+  // Stream metric LIFO
   // ===========================================================================
 
   // An entry is full from its push to its pop. A push into a full entry is an
@@ -101,9 +109,17 @@ module dzg_siso_checker
     end
   end
 
-  a_lifo_pushed_before_pop :
-  assert property (@(posedge clk) disable iff (!checks_on) lifo_pop |-> lifo_full[lifo_pop_addr])
-  else $error("LIFO entry %0d popped before it was pushed", lifo_pop_addr);
+  // Segment 0 pushes beta(k + 1) and pops in ascending step order, segment 1
+  // pushes alpha(k) and pops in descending order
+  a_lifo_down_pushed_before_pop :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    lifo_pop && !lifo_pop_seg |-> lifo_full[lifo_pop_addr])
+  else $error("segment 0 LIFO entry %0d popped before it was pushed", lifo_pop_addr);
+
+  a_lifo_up_pushed_before_pop :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    lifo_pop && lifo_pop_seg |-> lifo_full[lifo_pop_addr])
+  else $error("segment 1 LIFO entry %0d popped before it was pushed", lifo_pop_addr);
 
   a_lifo_no_overwrite :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -118,6 +134,85 @@ module dzg_siso_checker
   a_lifo_one_segment :
   assert property (@(posedge clk) disable iff (!checks_on) lifo_pop_now != 2'b11)
   else $error("both segments pop in one cycle");
+
+  // ===========================================================================
+  // LIFO step order
+  // ===========================================================================
+
+  // The step of every push is kept beside the entry. A window pass starts
+  // with the window's last read step and then moves one step a pop, up in
+  // segment 0 and down in segment 1.
+  localparam int PushLat = IN_LAT + 1;
+
+  logic [PushLat:1][K_W-1:0] push_step_d;
+  logic [K_W-1:0] entry_step[LifoDepth];
+  logic [1:0][K_W-1:0] last_read_step;
+  logic [1:0][K_W-1:0] popped_step;
+  logic [K_W-1:0] pop_step;
+  logic [K_W-1:0] pop_step_expected;
+
+  always_ff @(posedge clk) begin
+    push_step_d[1] <= sched_all_step.step;
+    for (int stage = 2; stage <= PushLat; stage++) begin
+      push_step_d[stage] <= push_step_d[stage-1];
+    end
+    if (lifo_push) begin
+      entry_step[lifo_push_addr] <= push_step_d[PushLat];
+      if (lifo_push_win_last) last_read_step[lifo_push_seg] <= push_step_d[PushLat];
+    end
+    if (lifo_pop) begin
+      popped_step[lifo_pop_seg] <= pop_step;
+    end
+  end
+
+  always_comb begin
+    pop_step = entry_step[lifo_pop_addr];
+    if (lifo_pop_start) pop_step_expected = last_read_step[lifo_pop_seg];
+    else if (!lifo_pop_seg) pop_step_expected = popped_step[0] + K_W'(1);
+    else pop_step_expected = popped_step[1] - K_W'(1);
+  end
+
+  a_lifo_step_order :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    lifo_pop && lifo_full[lifo_pop_addr] |-> pop_step == pop_step_expected)
+  else
+    $error(
+        "segment %0d pops step %0d, expected %0d",
+        $sampled(
+            lifo_pop_seg
+        ),
+        $sampled(
+            pop_step
+        ),
+        $sampled(
+            pop_step_expected
+        )
+    );
+
+  // ===========================================================================
+  // Neighbour vectors
+  // ===========================================================================
+
+  // The workers run in lock step, so a neighbour captures its stream ends in
+  // the same cycles as this worker. The last window of a segment must start
+  // after the opposite segment's stream end has been captured.
+  logic [1:0] end_captured;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_captured <= '0;
+    end else if (cfg_take) begin
+      end_captured <= '0;
+    end else if (stream_end_capture) begin
+      end_captured[stream_end_seg] <= 1'b1;
+    end
+  end
+
+  a_edge_ready :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    pop_valid_l1 && pop_first_l1 && pop_last_win_l1 |-> end_captured[!pop_seg_l1])
+  else
+    $error("segment %0d starts its last window before the neighbour vector", $sampled(pop_seg_l1));
 
   // ===========================================================================
   // Step pipeline
@@ -157,11 +252,13 @@ module dzg_siso_checker
   a_acq_ready :
   assert property (@(posedge clk) disable iff (!checks_on)
     pop_valid_l1 && pop_first_l1 && !pop_last_win_l1 |-> acq_valid_out)
-  else $error("backward window starts without its acquisition step");
+  else $error("window pass starts without its acquisition step");
 
-  a_bwd_follows_pop :
-  assert property (@(posedge clk) disable iff (!checks_on) bwd_valid_out |-> $past(pop_valid_l1, 2))
-  else $error("backward result without a pop");
+  a_window_follows_pop :
+  assert property (@(posedge clk) disable iff (!checks_on) window_valid_out |-> $past(
+      pop_valid_l1, 2
+  ))
+  else $error("window pass result without a pop");
 
   // the first step input follows an announcement
   logic announced;
@@ -188,19 +285,27 @@ bind dzg_siso dzg_siso_checker u_siso_checker (
     .iterctl_all_hi_pre(iterctl_all_hi_pre),
     .cfg_take          (cfg_take),
     .worker_active_q   (worker_active_q),
-    .fwd_valid_out     (fwd_valid_out),
-    .fwd_metric_out    (fwd_metric_out),
+    .sched_all_step    (sched_all_step),
+    .stream_valid_out  (stream_valid_out),
+    .stream_metric_out (stream_metric_out),
+    .stream_end_capture(stream_end_d[2] && stream_valid_out),
+    .stream_end_seg    (stream_end_seg_d[2]),
     .acq_valid_out     (acq_valid_out),
     .acq_metric_out    (acq_metric_out),
-    .bwd_valid_out     (bwd_valid_out),
-    .bwd_metric_out    (bwd_metric_out),
+    .window_valid_out  (window_valid_out),
+    .window_metric_out (window_metric_out),
     .pop_valid_l1      (pop_valid_l1),
+    .pop_seg_l1        (pop_seg_l1),
     .pop_first_l1      (pop_first_l1),
     .pop_last_win_l1   (pop_last_win_l1),
     .llr_valid         (llr_valid),
     .lifo_push         (u_lifo.lifo_push_valid),
+    .lifo_push_seg     (u_lifo.lifo_push_seg),
+    .lifo_push_win_last(u_lifo.lifo_push_win_last),
     .lifo_push_addr    ({u_lifo.lifo_push_seg, u_lifo.push_bank, u_lifo.push_pos}),
     .lifo_pop          (u_lifo.rd_en),
+    .lifo_pop_seg      (u_lifo.rd_seg),
+    .lifo_pop_start    (u_lifo.pop_start[u_lifo.rd_seg]),
     .lifo_pop_addr     (u_lifo.rd_addr),
     .lifo_pop_now      (u_lifo.pop_now)
 );
