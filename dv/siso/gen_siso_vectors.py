@@ -50,6 +50,10 @@ def random_boundary(rng):
     return vec
 
 
+def opt_vec_line(vec):
+    return "0" if vec is None else "1 " + vec_line(vec)
+
+
 def write_case(out, rng, n_log2, worker, w, alg, halves, gap):
     n = 1 << n_log2
     first_worker = worker == 0
@@ -65,8 +69,10 @@ def write_case(out, rng, n_log2, worker, w, alg, halves, gap):
         first_of_job = h == 1
         first_of_code = h <= 2
 
-        prev_alpha = random_boundary(rng)
-        next_beta = random_boundary(rng)
+        # stream ends of the neighbours in this half-iteration, driven on the
+        # ports even where the worker must ignore them
+        alpha_0 = random_boundary(rng)
+        beta_w = random_boundary(rng)
         llr_sys = rng.integers(-31, 32, w)
         llr_par = rng.integers(-31, 32, w)
         ext_sys = rng.integers(-31, 32, w)
@@ -76,28 +82,31 @@ def write_case(out, rng, n_log2, worker, w, alg, halves, gap):
         ls = llr_sys if first_of_job else ext_sys
         la = np.zeros(w, dtype=np.int64) if first_of_job else ext_e
         prev = own[code]
-        alpha_in = (model.KNOWN if first_worker else prev_alpha,
-                    prev.alpha_end[0] if prev else model.UNIFORM)
-        beta_in = (prev.beta_start[1] if prev else model.UNIFORM,
-                   tails[code] if last_worker else next_beta)
-        res = model.worker_pass(ls.tolist(), llr_par.tolist(), la.tolist(), alg,
-                                alpha_in, beta_in, nii=prev.nii if prev else None,
-                                first_of_code=first_of_code,
-                                first_worker=first_worker,
-                                last_worker=last_worker)
+        res = model.worker_pass(
+            ls.tolist(), llr_par.tolist(), la.tolist(), alg,
+            prev.alpha_mid if prev else model.UNIFORM,
+            prev.beta_mid if prev else model.UNIFORM,
+            None if first_worker else alpha_0,
+            tails[code] if last_worker else beta_w,
+            nii=prev.nii if prev else None,
+            first_of_code=first_of_code,
+            first_worker=first_worker,
+            last_worker=last_worker)
         own[code] = res
 
         out.append(f"{code} {int(first_of_job)} {int(first_of_code)}")
-        out.append(vec_line(prev_alpha))
-        out.append(vec_line(next_beta))
+        out.append(vec_line(alpha_0))
+        out.append(vec_line(beta_w))
         for t in range(w):
             out.append(f"{llr_sys[t]} {llr_par[t]} {ext_hard[t]} {ext_sys[t]} {ext_e[t]} "
                        f"{res.e[t]} {res.hard[t]} {ls[t]}")
-        for vec in res.alpha_end + res.beta_start:
-            out.append(vec_line(vec))
+        out.append(vec_line(res.alpha_mid))
+        out.append(vec_line(res.beta_mid))
+        out.append(opt_vec_line(res.alpha_w))
+        out.append(opt_vec_line(res.beta_0))
         out.append(str(len(res.nii)))
-        for key in sorted(res.nii):
-            out.append(f"{key} {vec_line(res.nii[key])}")
+        for (name, pos), vec in sorted(res.nii.items()):
+            out.append(f"{int(name == 'beta')} {pos} {vec_line(vec)}")
 
 
 def write_tails(path, rng, count):

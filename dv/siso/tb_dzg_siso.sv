@@ -9,9 +9,12 @@ module tb;
 
   parameter int WORKER = 1;
 
-  // worker output of the beta one step into an inner window, from the
-  // control time of the window's first step
+  // worker output of the inner-window entry, from the control time of the
+  // window's first step
   localparam int NiiWrLat = IN_LAT + 4 * WIN_LEN + 2;
+  // stream end offered to the neighbour, from the control time of the
+  // segment's last step
+  localparam int HandLat = IN_LAT + 4;
   // c0' - c0 - 2 S0
   localparam int HalfGap = 2 * WIN_LEN - 1 + IN_LAT + SISO_LAT + XBAR_WR_LAT - QPP_RD_LAT + 1;
 
@@ -36,10 +39,15 @@ module tb;
   } nii_check_t;
 
   typedef struct {
-    nii_vec_t [3:0] vec;
+    nii_vec_t [1:0] vec;
     logic           code;
     int             half;
   } bnd_check_t;
+
+  typedef struct {
+    nii_vec_t vec;
+    int       half;
+  } hand_check_t;
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -48,7 +56,7 @@ module tb;
   logic clk;
   logic rst_n;
   logic running;
-  int   cycle;
+  int cycle;
 
   string test_name;
 
@@ -139,13 +147,17 @@ module tb;
   // Scoreboard keyed by cycle
   // ===========================================================================
 
-  input_t     input_at [int];
-  output_t    output_at[int];
-  nii_check_t nii_at   [int];
-  nii_check_t store_at [int];
-  bnd_check_t bnd_at   [int];
-  int         errors;
-  int         checks;
+  input_t      input_at     [int];
+  output_t     output_at    [int];
+  nii_check_t  nii_at       [int];
+  nii_check_t  store_at     [int];
+  bnd_check_t  bnd_at       [int];
+  nii_vec_t    prev_alpha_at[int];
+  nii_vec_t    next_beta_at [int];
+  hand_check_t next_alpha_at[int];
+  hand_check_t prev_beta_at [int];
+  int          errors;
+  int          checks;
 
   function automatic string vec_str(input nii_vec_t vec);
     string text = "";
@@ -165,6 +177,16 @@ module tb;
       @(negedge clk);
       if (!running) continue;
       // inputs at c + IN_LAT, noise elsewhere
+      // neighbour stream ends from the cycle a neighbour offers them
+      if (prev_alpha_at.exists(cycle)) begin
+        siso_prev_alpha = prev_alpha_at[cycle];
+        prev_alpha_at.delete(cycle);
+      end
+      if (next_beta_at.exists(cycle)) begin
+        siso_next_beta = next_beta_at[cycle];
+        next_beta_at.delete(cycle);
+      end
+
       if (input_at.exists(cycle)) begin
         xbar_siso_rd_data = input_at[cycle].word;
         llrbuf_siso_sys   = input_at[cycle].sys;
@@ -217,7 +239,7 @@ module tb;
         checks++;
         if (worker_nii_wr_data !== nii_at[cycle].vec) begin
           fail($sformatf(
-               "NII entry b+1 = %0d:%s, expected%s",
+               "NII entry at %0d:%s, expected%s",
                nii_at[cycle].key,
                vec_str(
                    worker_nii_wr_data
@@ -242,7 +264,7 @@ module tb;
             u_nii_store.wr_row_data_q[exp_store.lane/GROUP_SIZE][exp_store.lane%GROUP_SIZE] !==
             exp_store.vec) begin
           fail($sformatf(
-               "NII store write of b+1 = %0d misses lane %0d row %0d",
+               "NII store write of entry at %0d misses lane %0d row %0d",
                exp_store.key,
                exp_store.lane,
                exp_store.row
@@ -250,23 +272,55 @@ module tb;
         end
       end
 
-      // segment boundary vectors once the half-iteration has drained
+      // own stream ends in the cycles the neighbours may take them
+      if (next_alpha_at.exists(cycle)) begin
+        checks++;
+        if (siso_next_alpha !== next_alpha_at[cycle].vec) begin
+          fail($sformatf(
+               "half %0d alpha(W) to the next worker:%s, expected%s",
+               next_alpha_at[cycle].half,
+               vec_str(
+                   siso_next_alpha
+               ),
+               vec_str(
+                   next_alpha_at[cycle].vec
+               )
+               ));
+        end
+        next_alpha_at.delete(cycle);
+      end
+      if (prev_beta_at.exists(cycle)) begin
+        checks++;
+        if (siso_prev_beta !== prev_beta_at[cycle].vec) begin
+          fail($sformatf(
+               "half %0d beta(0) to the previous worker:%s, expected%s",
+               prev_beta_at[cycle].half,
+               vec_str(
+                   siso_prev_beta
+               ),
+               vec_str(
+                   prev_beta_at[cycle].vec
+               )
+               ));
+        end
+        prev_beta_at.delete(cycle);
+      end
+
+      // alpha(S0) and beta(S0) once the half-iteration has drained
       if (bnd_at.exists(cycle)) begin
         bnd_check_t exp_bnd;
-        nii_vec_t [3:0] got;
+        nii_vec_t [1:0] got;
         exp_bnd = bnd_at[cycle];
         bnd_at.delete(cycle);
-        got[0] = u_dut.alpha_end_q[0][exp_bnd.code];
-        got[1] = siso_next_alpha;
-        got[2] = siso_prev_beta;
-        got[3] = u_dut.beta_start_q[1][exp_bnd.code];
-        for (int i = 0; i < 4; i++) begin
+        got[0] = u_dut.alpha_mid_q[exp_bnd.code];
+        got[1] = u_dut.beta_mid_q[exp_bnd.code];
+        for (int i = 0; i < 2; i++) begin
           checks++;
           if (got[i] !== exp_bnd.vec[i]) begin
             fail($sformatf(
-                 "half %0d boundary %0d:%s, expected%s",
+                 "half %0d %0s(S0):%s, expected%s",
                  exp_bnd.half,
-                 i,
+                 (i == 0) ? "alpha" : "beta",
                  vec_str(
                      got[i]
                  ),
@@ -298,6 +352,10 @@ module tb;
     return vec;
   endfunction
 
+  function automatic nii_vec_t noise_vec();
+    return nii_vec_t'({$urandom, $urandom});
+  endfunction
+
   // ===========================================================================
   // Step control, architecture 3.1
   // ===========================================================================
@@ -321,6 +379,13 @@ module tb;
     int         exp_sys       [];
     input_t     step_in       [];
     nii_vec_t   nii_exp       [int];
+    int         nii_name      [int];
+    nii_vec_t   alpha_0;
+    nii_vec_t   beta_w;
+    logic       has_alpha_w;
+    logic       has_beta_0;
+    nii_vec_t   alpha_w;
+    nii_vec_t   beta_0;
     bnd_check_t bnd;
     hi_cfg_t    cfg;
     int         entries;
@@ -335,8 +400,8 @@ module tb;
     step_in       = new[w];
 
     wait_cycle(c0 - PRE_LEAD);
-    siso_prev_alpha = read_vec();
-    siso_next_beta  = read_vec();
+    alpha_0 = read_vec();
+    beta_w  = read_vec();
     for (int t = 0; t < w; t++) begin
       step_in[t].sys       = LLR_W'(read_int());
       step_in[t].par       = LLR_W'(read_int());
@@ -347,12 +412,19 @@ module tb;
       exp_hard[t]          = read_int();
       exp_sys[t]           = read_int();
     end
-    for (int i = 0; i < 4; i++) bnd.vec[i] = read_vec();
+    for (int i = 0; i < 2; i++) bnd.vec[i] = read_vec();
+    has_alpha_w = read_int() != 0;
+    if (has_alpha_w) alpha_w = read_vec();
+    has_beta_0 = read_int() != 0;
+    if (has_beta_0) beta_0 = read_vec();
     entries = read_int();
     for (int i = 0; i < entries; i++) begin
+      int name;
       int key;
-      key          = read_int();
-      nii_exp[key] = read_vec();
+      name          = read_int();
+      key           = read_int();
+      nii_name[key] = name;
+      nii_exp[key]  = read_vec();
     end
 
     s_len[0] = (w + 1) / 2;
@@ -376,6 +448,23 @@ module tb;
     @(negedge clk);
     iterctl_all_hi_pre = 1'b0;
 
+    // The neighbour ports carry noise until the neighbours' stream ends are
+    // captured in the last slot, so an early use of them fails
+    begin
+      int last_c;
+      last_c                          = c0 + 2 * (s_len[0] - 1);
+      prev_alpha_at[c0]               = noise_vec();
+      next_beta_at[c0]                = noise_vec();
+      prev_alpha_at[last_c+1+HandLat] = alpha_0;
+      next_beta_at[last_c+HandLat]    = beta_w;
+      if (has_alpha_w) next_alpha_at[last_c+1+HandLat] = '{vec: alpha_w, half: half};
+      if (has_beta_0) begin
+        for (int late = 0; late <= 2; late++) begin
+          prev_beta_at[last_c+HandLat+late] = '{vec: beta_0, half: half};
+        end
+      end
+    end
+
     for (int q = 0; q < s_len[0]; q++) begin
       for (int s = 0; s < 2; s++) begin
         int    c;
@@ -391,7 +480,7 @@ module tb;
           int win_len;
           int last_slot;
           int t;
-          t              = j + ((s == 1) ? s_len[0] : 0);
+          t              = (s == 1) ? s_len[0] + j : s_len[0] - 1 - j;
           win            = (j < first_len[s]) ? 0 : 1 + (j - first_len[s]) / WIN_LEN;
           pos            = (win == 0) ? j : (j - first_len[s]) % WIN_LEN;
           win_len        = (win == 0) ? first_len[s] : WIN_LEN;
@@ -406,14 +495,20 @@ module tb;
           step.step      = K_W'(t);
           if (pos == 0 && win > 0) begin
             int entry;
+            int key;
+            // alpha(lo - 1) at the first read step of segment 0's next
+            // window, beta(b + 1) one above that of segment 1
+            key            = (s == 0) ? t : t + 1;
             entry          = (s == 0) ? win - 1 : (windows[0] - 1) + (win - 1);
             step.nii_valid = 1'b1;
             step.nii_fold  = FOLD_W'(entry / NII_ENTRIES);
             step.nii_row   = NII_ROW_W'(code * NII_ENTRIES + entry % NII_ENTRIES);
-            if (!nii_exp.exists(t + 1)) $fatal(1, "model has no NII entry for step %0d", t + 1);
+            if (!nii_exp.exists(key) || nii_name[key] != s) begin
+              $fatal(1, "model has no NII entry for segment %0d at %0d", s, key);
+            end
             nii_at[c+NiiWrLat] = '{
-                vec: nii_exp[t+1],
-                key: t + 1,
+                vec: nii_exp[key],
+                key: key,
                 lane: (entry / NII_ENTRIES) * (1 << n_log2) + WORKER,
                 row: code * NII_ENTRIES + entry % NII_ENTRIES
             };
@@ -499,12 +594,13 @@ module tb;
 
     wait_cycle(next_c0 + 20);
     if (output_at.size() != 0 || nii_at.size() != 0 || store_at.size() != 0 ||
-        bnd_at.size() != 0) begin
+        bnd_at.size() != 0 || next_alpha_at.size() != 0 || prev_beta_at.size() != 0) begin
       fail($sformatf(
-           "%0d outputs, %0d NII writes, %0d boundary checks left",
+           "%0d outputs, %0d NII writes, %0d boundary and %0d stream end checks left",
            output_at.size(),
            nii_at.size(),
-           bnd_at.size()
+           bnd_at.size(),
+           next_alpha_at.size() + prev_beta_at.size()
            ));
     end
     $display("SISO unit test: %0d checks, %0d mismatches", checks, errors);
