@@ -5,21 +5,22 @@
 module dzg_crc_loop_checker
   import dzg_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            iterctl_crc_setup,
-    input logic            walk_active_q,
-    input logic [   K_W:0] walk_power_q,
-    input logic [LANE_W:0] workers_q,
-    input logic            ctrl_valid,
-    input logic            ctrl_seg,
-    input logic            ctrl_win_end,
-    input logic            ctrl_seg_first_win,
-    input logic            ctrl_hi_end,
-    input logic [  NW-1:0] siso_crc_hard_valid,
-    input logic            comb_active_q,
-    input logic            crc_iterctl_verdict,
-    input logic            crc_iterctl_pass
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         iterctl_crc_setup,
+    input logic                         walk_active_q,
+    input logic [                K_W:0] walk_power_q,
+    input logic [             LANE_W:0] workers_q,
+    input logic                         ctrl_valid,
+    input logic                         ctrl_seg,
+    input logic                         ctrl_win_end,
+    input logic                         ctrl_seg_first_win,
+    input logic                         ctrl_hi_end,
+    input logic [$clog2(WIN_LEN+1)-1:0] window_left_q,
+    input logic [               NW-1:0] siso_crc_hard_valid,
+    input logic                         comb_active_q,
+    input logic                         crc_iterctl_verdict,
+    input logic                         crc_iterctl_pass
 );
 
   logic checks_on;
@@ -33,16 +34,47 @@ module dzg_crc_loop_checker
   // Constants before use
   // ===========================================================================
 
+  // the fold columns are picked one cycle before the window end
   a_fold_columns_ready :
   assert property (@(posedge clk) disable iff (!checks_on)
-    !(ctrl_valid && ctrl_win_end && !ctrl_seg_first_win)
-    || !walk_active_q || (int'(walk_power_q) >= CRC_W + WIN_LEN))
-  else $error("crc_loop: window fold before its columns are built");
+    !(ctrl_valid && ctrl_seg && ctrl_win_end && !ctrl_seg_first_win)
+    || !walk_active_q || (int'(walk_power_q) > CRC_W + WIN_LEN))
+  else $error("crc_loop: segment 1 fold before its columns are built");
+
+  logic window_idle_q;
+  logic seg0_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_idle_q <= 1'b1;
+      seg0_open_q   <= 1'b0;
+    end else begin
+      window_idle_q <= window_left_q == '0;
+      if (iterctl_crc_setup || (ctrl_valid && ctrl_hi_end)) seg0_open_q <= 1'b0;
+      else if (ctrl_valid && !ctrl_seg && ctrl_win_end && ctrl_seg_first_win) seg0_open_q <= 1'b1;
+    end
+  end
+
+  a_window_columns_ready :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(ctrl_valid && !ctrl_seg && ctrl_win_end && !ctrl_seg_first_win)
+    || (window_idle_q && (window_left_q == '0)))
+  else $error("crc_loop: segment 0 fold while its window powers are walked");
+
+  a_window_after_first :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(ctrl_valid && !ctrl_seg && ctrl_win_end && !ctrl_seg_first_win) || seg0_open_q)
+  else $error("crc_loop: segment 0 window end before the middle window");
 
   a_combine_columns_ready :
   assert property (@(posedge clk) disable iff (!checks_on)
     !(ctrl_valid && ctrl_hi_end) || !walk_active_q)
   else $error("crc_loop: combine before its columns are built");
+
+  a_segment0_closed :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !(ctrl_valid && ctrl_hi_end) || seg0_open_q)
+  else $error("crc_loop: half-iteration end without a segment 0 middle window");
 
   // ===========================================================================
   // Worker outputs follow the write-step stream
@@ -139,6 +171,7 @@ bind dzg_crc_loop dzg_crc_loop_checker u_crc_loop_checker (
     .ctrl_win_end       (ctrl_q.win_end),
     .ctrl_seg_first_win (ctrl_q.seg_first_win),
     .ctrl_hi_end        (ctrl_q.hi_end),
+    .window_left_q      (window_left_q),
     .siso_crc_hard_valid(siso_crc_hard_valid),
     .comb_active_q      (comb_active_q),
     .crc_iterctl_verdict(crc_iterctl_verdict),
