@@ -1,5 +1,4 @@
 ../../rtl/dzg_pkg.sv
-../../rtl/dzg_sched.sv
 ../../rtl/dzg_crc_loop.sv
 ../checkers/dzg_crc_loop_checker.sv
 tb_crc_loop.sv

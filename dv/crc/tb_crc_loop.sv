@@ -5,44 +5,31 @@
 module tb;
   import dzg_pkg::*;
 
+  localparam int HB_LAT = 34;
+  localparam int WSTEP_LEAD = IN_LAT + SISO_LAT - QPP_WR_LAT;
+  localparam int HI_EXTRA = 46;
+
+  // The drop is registered once in iterctl and tested one cycle before the
+  // queue output register, so the verdict must come this early.
+  localparam int VERDICT_LIMIT = HB_LAT - 2;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
 
-  logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
-  logic                pre = 1'b0;
-  hi_cfg_t             cfg = '0;
-  logic                pre_ok;
-  logic                launch;
-  logic                last_out;
-  logic                landed;
-  step_t               step;
-  wstep_t              wstep;
-  logic                crc_setup = 1'b0;
-  logic    [CRC_W-1:0] crc_poly = '0;
-  geom_t               crc_geom = '0;
-  logic                crc_check = 1'b0;
-  logic    [   NW-1:0] hard_valid;
-  logic    [   NW-1:0] hard;
-  logic                verdict;
-  logic                pass;
+  logic               clk = 1'b0;
+  logic               rst_n = 1'b0;
+  logic               crc_setup = 1'b0;
+  logic   [CRC_W-1:0] crc_poly = '0;
+  geom_t              crc_geom = '0;
+  logic               crc_check = 1'b0;
+  wstep_t             wstep = '0;
+  logic   [   NW-1:0] hard_valid;
+  logic   [   NW-1:0] hard;
+  logic               verdict;
+  logic               pass;
 
   always #1 clk = !clk;
-
-  dzg_sched u_sched (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .iterctl_sched_pre     (pre),
-      .iterctl_sched_cfg     (cfg),
-      .iterctl_sched_cancel  (1'b0),
-      .sched_iterctl_pre_ok  (pre_ok),
-      .sched_iterctl_launch  (launch),
-      .sched_iterctl_last_out(last_out),
-      .sched_iterctl_landed  (landed),
-      .sched_all_step        (step),
-      .sched_qpp_wstep       (wstep)
-  );
 
   dzg_crc_loop dut (
       .clk                (clk),
@@ -58,9 +45,58 @@ module tb;
       .crc_iterctl_pass   (pass)
   );
 
-  int     errors = 0;
-  int     verdicts = 0;
-  int     passes = 0;
+  int errors = 0;
+  int verdicts = 0;
+  int passes = 0;
+  int expect_passes = 0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Write order of one half-iteration
+  // ===========================================================================
+
+  // Entry t is the write step whose control time is c0 + t: slot t / 2,
+  // segment t mod 2. Segment 0 reads down from S0 - 1 and segment 1 up from
+  // S0, each in windows laid out from the middle, short one first, and a
+  // window is written in the reverse of its read order from the slot after
+  // its last read.
+  wstep_t order[];
+
+  function automatic void build_order(input int w);
+    int s0;
+    int lead;
+    int len;
+    int first_len;
+    int last;
+    int read_slot;
+    int write_slot;
+    int t;
+    s0 = (w + 1) / 2;
+    lead = s0 - w / 2;
+    order = new[2 * (s0 + WIN_LEN) + 2];
+    foreach (order[i]) order[i] = '0;
+    for (int s = 0; s < 2; s++) begin
+      len       = (s == 0) ? s0 : w / 2;
+      first_len = len - WIN_LEN * ((len + WIN_LEN - 1) / WIN_LEN - 1);
+      for (int j = 0; j < len; j++) begin
+        last = (j < first_len) ? first_len - 1
+                               : first_len + WIN_LEN * ((j - first_len) / WIN_LEN + 1) - 1;
+        read_slot = j + s * lead;
+        write_slot = 2 * (last + s * lead) + 1 - read_slot;
+        t = 2 * write_slot + s;
+        if (order[t].valid) begin
+          $error("W %0d: two writes at slot %0d segment %0d", w, write_slot, s);
+          errors++;
+        end
+        order[t].valid     = 1'b1;
+        order[t].seg       = 1'(s);
+        order[t].win_first = j == last;
+        order[t].step      = K_W'((s == 0) ? s0 - 1 - j : s0 + j);
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // Workers: the bit of natural position i W + step, QPP_WR_LAT after the step
@@ -98,31 +134,24 @@ module tb;
   endfunction
 
   // ===========================================================================
-  // One half-iteration through the real scheduler
+  // Verdict check and latency
   // ===========================================================================
 
-  task automatic run_half(input geom_t geom, input bit d1);
-    @(negedge clk);
-    pre       = 1'b1;
-    cfg       = '0;
-    cfg.code  = !d1;
-    cfg.geom  = geom;
-    crc_check = d1;
-    @(negedge clk);
-    pre = 1'b0;
-    @(negedge clk);
-    while (!landed) @(negedge clk);
-  endtask
-
-  // Expected verdict of the D1 that just ran, compared with the remainder
-  // the combine left in its accumulator
   bit [CRC_W-1:0] expect_rem;
   bit             expect_pending = 0;
   int             job_k;
+  bit             in_d2 = 0;
+  int             d1_last_out = -1;
+  int             d2_first_write = -1;
+  int             verdict_cycle = -1;
+  int             after_end;
+  int             after_write;
+  bit             latency_done = 0;
 
   always @(posedge clk) begin
     if (rst_n && verdict) begin
       verdicts++;
+      verdict_cycle <= cycle;
       if (!expect_pending) begin
         $error("verdict without a checked D1");
         errors++;
@@ -134,16 +163,56 @@ module tb;
       if (pass) passes++;
       expect_pending <= 0;
     end
+    if (hard_valid[0] && crc_check) d1_last_out <= cycle;
+    if (hard_valid[0] && in_d2 && d2_first_write < 0) d2_first_write <= cycle + XBAR_WR_LAT;
+  end
+
+  // both events of a D1 are known once the D2 has written and the verdict came
+  always @(negedge clk) begin
+    if (in_d2 && !latency_done && verdict_cycle >= 0 && d2_first_write >= 0) begin
+      latency_done = 1;
+      after_end    = verdict_cycle - d1_last_out;
+      after_write  = verdict_cycle - d2_first_write;
+      $display(
+          "K %0d N %0d: verdict %0d cycles after the last D1 output, %0d after the first D2 write",
+          job_k, workers, after_end, after_write);
+      if (after_write > VERDICT_LIMIT) begin
+        $error("K %0d: verdict %0d cycles after the first D2 write, limit %0d", job_k, after_write,
+               VERDICT_LIMIT);
+        errors++;
+      end
+    end
   end
 
   // ===========================================================================
   // Stimulus
   // ===========================================================================
 
+  // one half-iteration of c0' - c0 = 2 S0 + 46 cycles from a falling edge,
+  // writes WSTEP_LEAD after their control time
+  task automatic run_half(input geom_t geom, input bit d1);
+    int length;
+    length = 2 * int'(geom.s0) + HI_EXTRA;
+    build_order(int'(geom.w));
+    crc_check = d1;
+    in_d2     = !d1;
+    if (!d1) begin
+      d2_first_write = -1;
+      latency_done   = 0;
+    end else begin
+      verdict_cycle = -1;
+    end
+    for (int t = 0; t < length; t++) begin
+      wstep = (t >= WSTEP_LEAD && t - WSTEP_LEAD < order.size()) ? order[t-WSTEP_LEAD] : '0;
+      @(negedge clk);
+    end
+    wstep = '0;
+  endtask
+
+  // kind 0 random, 1 codeword, 2 codeword with one bit flipped
   task automatic fill_bits(input int k, input bit [CRC_W-1:0] poly, input int kind);
     bit [CRC_W-1:0] rem;
     for (int p = 0; p < k; p++) bits[p] = 1'($urandom);
-    // kind 0 random, 1 valid codeword, 2 valid with one bit flipped
     if (kind != 0) begin
       for (int p = k - CRC_W; p < k; p++) bits[p] = 1'b0;
       rem = serial_crc(k, poly);
@@ -152,8 +221,10 @@ module tb;
     end
   endtask
 
-  task automatic run_job(input int k, input bit [CRC_W-1:0] poly, input int setup_gap);
+  task automatic run_job(input int k, input bit [CRC_W-1:0] poly, input int setup_gap,
+                         input bit fixed);
     geom_t geom;
+    int    kind;
     geom    = geom_of_k(K_W'(k));
     job_k   = k;
     workers = 1 << geom.n_log2;
@@ -167,45 +238,68 @@ module tb;
     crc_poly  = CRC_W'($urandom);
     repeat (setup_gap) @(negedge clk);
     for (int h = 1; h <= 4; h++) begin
-      fill_bits(k, poly, (h == 1) ? 1 : $urandom_range(0, 2));
+      if (h == 1) kind = 1;
+      else if (fixed && h == 3) kind = 2;
+      else kind = $urandom_range(0, 2);
+      fill_bits(k, poly, kind);
       if (h[0]) begin
         expect_rem     = serial_crc(k, poly);
         expect_pending = 1;
+        if (expect_rem == '0) expect_passes++;
       end
       run_half(geom, h[0]);
-      if (h[0]) begin
-        repeat (NW + 8) @(negedge clk);
-        if (expect_pending) begin
-          $error("K %0d: no verdict after D1 %0d", k, h);
-          errors++;
-          expect_pending = 0;
-        end
+      if (!h[0] && expect_pending) begin
+        $error("K %0d: no verdict by the end of D2 %0d", k, h);
+        errors++;
+        expect_pending = 0;
       end
+      if (!h[0] && !latency_done) begin
+        $error("K %0d: verdict latency not measured in D2 %0d", k, h);
+        errors++;
+      end
+      if (!fixed && $urandom_range(0, 3) == 0) repeat ($urandom_range(1, 20)) @(negedge clk);
     end
+    crc_check = 1'b0;
+    in_d2     = 0;
   endtask
 
-  int fixed_k[] = '{40, 56, 64, 120, 136, 248, 264, 512, 1024, 1088, 2048, 6128, 6136, 6144};
-  bit [CRC_W-1:0] polys[] = '{24'h864CFB, 24'h800063};
-  string test_name;
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  // W = 32, 33, 34, 40, 192 and 767 at both builds, with the short windows
+  int                fixed_k   [];
+  bit    [CRC_W-1:0] polys     [] = '{24'h864CFB, 24'h800063, 24'h5D6DCA, 24'hC00000};
+  string             test_name;
 
   initial begin
     int jobs;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "crc_loop";
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 24;
+    if (NW >= 32) fixed_k = '{1024, 1056, 1088, 40, 6136, 6144, 264, 136, 56, 120, 2048, 6128};
+    else fixed_k = '{256, 264, 272, 40, 6136, 1536, 320, 6144, 1088, 56, 120};
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    foreach (fixed_k[i]) run_job(fixed_k[i], polys[i%2], 2);
+    foreach (fixed_k[i]) run_job(fixed_k[i], polys[i%polys.size()], 2, 1);
     for (int n = 0; n < jobs; n++) begin
       bit [CRC_W-1:0] poly;
-      poly = ($urandom_range(0, 2) == 0) ? CRC_W'($urandom) : polys[n%2];
-      run_job(8 * $urandom_range(5, 768), poly, $urandom_range(0, 6));
+      int             pick;
+      pick = $urandom_range(0, 3);
+      case (pick)
+        0: poly = CRC_W'($urandom);
+        1: poly = CRC_W'($urandom) & ~CRC_W'(1);
+        default: poly = polys[n%2];
+      endcase
+      run_job(8 * $urandom_range(5, 768), poly, $urandom_range(0, 6), 0);
     end
     repeat (10) @(posedge clk);
 
-    $display("tb_crc_loop: %0d verdicts, %0d passes", verdicts, passes);
-    if (verdicts != 2 * (fixed_k.size() + jobs) || passes < fixed_k.size()) begin
+    $display("tb_crc_loop: %0d verdicts, %0d passes, %0d expected", verdicts, passes,
+             expect_passes);
+    if (verdicts != 2 * (fixed_k.size() + jobs) || passes != expect_passes
+        || passes < fixed_k.size() || verdicts - passes < fixed_k.size()) begin
       $error("%0d verdicts, %0d passes", verdicts, passes);
       errors++;
     end
