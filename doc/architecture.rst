@@ -199,16 +199,18 @@ D1 output.
 
 The workers never stall for the verdict. Every hard-bit write to egress
 passes a delay queue of HB_LAT = 34 cycles. The verdict must come before the
-first hard-bit write of the following D2 leaves the queue. The following
-table gives the verdict time, counted from that write, at the block sizes
-where it is latest and earliest.
+first hard-bit write of the following D2 leaves the queue. That write is
+earliest when N = 32 and the first window of segment 0 has one step, as at
+K = 1,088. The following table gives the verdict time at that size and at
+K = 6,144, in cycles after the last D1 output and after the first hard-bit
+write of the following D2 (negative when the verdict comes first).
 
-=======  ==  ===  =====================  ===========================
-K        N   W    First window (steps)   Verdict after first write
-=======  ==  ===  =====================  ===========================
-1,088    32  34   1                      17 cycles
-6,144    32  192  16                     -13 cycles
-=======  ==  ===  =====================  ===========================
+=======  ==  ===  ============  ===============  ====================
+K        N   W    First window  After D1 output  After D2 first write
+=======  ==  ===  ============  ===============  ====================
+1,088    32  34   1 step        36               17
+6,144    32  192  16 steps      36               -13
+=======  ==  ===  ============  ===============  ====================
 
 On a pass the queued writes of that D2 are dropped, the D2 runs to its end so
 that no stale extrinsic write reaches the next job, and the job's done goes
