@@ -104,10 +104,12 @@ module dzg_iterctl_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     !(step.valid && step.seg) || (step_q1.valid && !step_q1.seg));
 
+  // segment 0 reads downward from the middle, segment 1 upward
   a_seg_next_step :
   assert property (@(posedge clk) disable iff (!checks_on)
     !(step_q2.valid && !step_q2.seg_last)
-    || (step.valid && (step.seg == step_q2.seg) && (step.step == step_q2.step + 1'b1)));
+    || (step.valid && (step.seg == step_q2.seg)
+        && (step.step == (step_q2.seg ? step_q2.step + 1'b1 : step_q2.step - 1'b1))));
 
   a_segs_end_together :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -138,13 +140,15 @@ module dzg_iterctl_checker
     !(step.valid && step.seg_first && !step.seg) || pre_q[PRE_LEAD]);
 
   // ===========================================================================
-  // Write-step order: descending inside a window, one segment every other cycle
+  // Write-step order: reverse of the reads inside a window, one segment every
+  // other cycle
   // ===========================================================================
 
-  a_wstep_descends :
+  a_wstep_reverses :
   assert property (@(posedge clk) disable iff (!checks_on)
     !(wstep.valid && !wstep.win_first)
-    || (wstep_q2.valid && (wstep_q2.seg == wstep.seg) && (wstep.step == wstep_q2.step - 1'b1)));
+    || (wstep_q2.valid && (wstep_q2.seg == wstep.seg)
+        && (wstep.step == (wstep.seg ? wstep_q2.step - 1'b1 : wstep_q2.step + 1'b1))));
 
   a_wstep_alternates :
   assert property (@(posedge clk) disable iff (!checks_on)
