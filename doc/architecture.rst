@@ -83,14 +83,25 @@ from there and writes it back unchanged.
 3.1 Step control
 ----------------
 
+Both segments of a worker start at the middle of its sub-block and move
+outward. Segment 1 reads upward from step S0 and segment 0 downward from step
+S0 - 1, so the streams of both end at the worker's outer boundaries in the
+same slot, where the neighbours take over each other's fresh stream ends
+(section 3.4).
+
 All workers, the QPP generators, the LLR buffer and the NII store follow one
 step control stream (``step_t``) from the scheduler in ``dzg_iterctl``. Let c0
 be the first cycle of a half-iteration. Slot q (q = 0 to S0 - 1) carries step
-q of segment 0 in cycle c0 + 2q and step q - (S0 - S1) of segment 1 in cycle
-c0 + 2q + 1, so the two segments end together and segment 1 idles in slot 0
-when S1 = S0 - 1. The control of a step is presented in its slot cycle,
-called its control time, and each unit adds its own fixed latency from the
-package.
+S0 - 1 - q of segment 0 in cycle c0 + 2q and step S0 + q - (S0 - S1) of
+segment 1 in cycle c0 + 2q + 1, so the two segments end together and
+segment 1 idles in slot 0 when S1 = S0 - 1. The control of a step is
+presented in its slot cycle, called its control time, and each unit adds its
+own fixed latency from the package.
+
+Windows are laid out in read order from the middle, the short one first, as
+the interface specification, section 4.3, gives them. The first and last
+step of a window are named in read order, so the last step of a segment 0
+window is its lowest.
 
 The step control names the segment, the step's sub-block position and its
 place in the segment and window. A step that starts a window other than the
@@ -113,8 +124,9 @@ announcement never comes before the previous job's last write has landed.
 The following table gives the cycle of every event of a step with control
 time c = c0 + 2q + s (segment s, slot q). For a step in a window whose last
 step has slot e, its write slot is p = 2e + 1 - q, and its write control time
-is c' = c0 + 2p + s. A window's steps are therefore written in descending
-order, starting in the slot after the window's last read.
+is c' = c0 + 2p + s. A window's steps are therefore written in the reverse of
+their read order, starting in the slot after the window's last read:
+descending in segment 1 and ascending in segment 0.
 
 =====================================  =============================================
 Event                                  Cycle
@@ -139,36 +151,62 @@ and W + 47 for odd W, within the K/N + 48 target.
 -------------------
 
 A worker retires one trellis step per cycle, alternating segments. Each of its
-three recursions (forward, acquisition, backward) is a two-stage
-add-compare-select-offset pipeline that holds one step of each segment.
+three recursions (stream, acquisition, window pass) is a two-stage
+add-compare-select-offset pipeline that holds one step of each segment and
+computes alpha or beta as the segment of the cycle asks. The direction is
+fixed per segment, so the select costs one multiplexer ahead of the adders.
 
-* The forward pass runs as the steps arrive and pushes alpha and the step
-  inputs on the alpha LIFO of its segment.
+=================  ===========================  ===========================
+Recursion          Segment 0 (down)             Segment 1 (up)
+=================  ===========================  ===========================
+Stream             beta, from beta(S0)          alpha, from alpha(S0)
+Acquisition step   alpha, over step lo - 1      beta, over step b
+Window pass        alpha, ascending in window   beta, descending in window
+=================  ===========================  ===========================
+
+* The stream runs as the steps arrive and pushes its metric with the step
+  inputs on the LIFO of its segment: alpha(k) with step k in segment 1 and
+  beta(k + 1) with step k in segment 0.
 * The acquisition step runs on the first step of each window other than the
-  first, from the NII entry stored one step into that window.
-* The backward pass of a window starts in the slot after the window's last
-  read, pops the LIFO in descending order and feeds the LLR pipeline, which
-  produces E, the pass-through systematic LLR and the hard decision.
+  first, from the NII entry of that window boundary.
+* The window pass of a window starts in the slot after the window's last
+  read, pops the LIFO in reverse read order and feeds the LLR pipeline, which
+  takes alpha(k) and beta(k + 1) from the LIFO entry and the window pass
+  (swapped in segment 0) and produces E, the pass-through systematic LLR and
+  the hard decision.
 
 SISO_LAT is the number of cycles from the input of the first step of window
 w + 1 (the acquisition step) to the output of window w's last step. The same
 offset holds for the last window of a segment, which has no acquisition step.
 
-3.4 NII
--------
+3.4 Boundary values and NII
+---------------------------
 
-Segment-boundary values are kept per decoder and segment in one copy inside
-each worker, and neighbours read them on dedicated ports. All four start
-values of a segment are loaded into the recursion start registers on the
-segment's first step, before any boundary value of the half-iteration is
-rewritten, so the registers hold the previous iteration's values without a
-second copy. The earliest rewrite is the beta at the start of a segment whose
-first window has one step, a few cycles after the last load. Inner-window
-values sit in the NII store, one entry per inner window and decoder, folded
-across the lanes of the worker like the other memories, and one copy is
-enough because each entry is read by the acquisition step one window before
-the backward pass rewrites it. In the first half-iteration of each decoder
-the workers use the uniform vector instead of any stored value.
+The stream of a segment starts from the previous iteration's value at the
+middle: alpha(S0) for segment 1 and beta(S0) for segment 0. These two vectors
+are kept per decoder in one copy inside each worker. They are loaded into the
+stream start registers on the segment's first step and rewritten by the
+window passes of the two first windows, which end after the last load.
+
+The window pass of a segment's last window starts from the neighbour's fresh
+stream end of the same half-iteration: segment 0 of worker i from the alpha
+at the end of worker i - 1's segment 1 stream, and segment 1 from the beta at
+the end of worker i + 1's segment 0 stream. Each worker captures its two
+stream ends as boundary vectors in registers that the neighbours read on
+dedicated ports. The segment 1 stream end leaves its pipeline one cycle after
+the segment 0 end, and the capture register holds it in the cycle before the
+neighbour's first pop, so the handover adds no cycle to the half-iteration.
+Worker 0 uses the known-state vector and worker N - 1 the tail vector
+instead.
+
+Inner-window values sit in the NII store, one entry per inner window and
+decoder, folded across the lanes of the worker like the other memories.
+Segment 1 stores beta(b + 1), one step into the window above the boundary,
+and segment 0 stores alpha(lo - 1), one step into the window below it, each
+from the window pass over that window. One copy is enough because each entry
+is read by the acquisition step one window before the window pass rewrites
+it. In the first half-iteration of each decoder the workers use the uniform
+vector instead of any stored value.
 
 3.5 CRC early stop
 ------------------

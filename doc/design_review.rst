@@ -3,7 +3,9 @@ Dziggetai-TDEC design review
 =============================
 
 The plan was reviewed before design work by reviewers who had no part in it
-and worked concrete cases through it. Each finding below was shown with a
+and worked concrete cases through it. The change to the mirrored boundary
+schedule (architecture, section 3) was reviewed the same way before its RTL,
+and finding 13 comes from that review. Each finding below was shown with a
 failing case, and the plan was changed as stated. The last column names the
 test, assertion or run that covers the case. A test named there that does
 not pass is listed among the known issues of the README.
@@ -107,3 +109,15 @@ The following table lists the findings.
        than the verdict latency, and the queued D2 writes are dropped on a
        pass.
      - test ``crc_k1088``
+   * - 13
+     - K = 40 (N = 1, W = 40, S0 = 20) under the mirrored schedule: segment
+       0's first window is steps 16 to 19, rows 0 to 3 of the LLR word that
+       also holds segment 1's steps 20 to 31. Keeping only row 0 of the word
+       above as a tail leaves steps 19 to 17 without Ls and Lp, and at
+       K = 6,136 (S0 = 384) the word above holds no segment 0 step at all.
+     - serious
+     - Segment 0's first word is the one that holds row S0 - 1, shared with
+       segment 1 when S0 is not a multiple of 16. The words below are then
+       fetched ahead, and no tail row is kept at segment 0's end.
+     - ``llrbuf`` unit test (K = 40, 264, 1,088, 6,136, descending), tests
+       ``k40_first``, ``fillers`` and ``workers``
