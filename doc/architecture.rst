@@ -193,9 +193,10 @@ stream end of the same half-iteration: segment 0 of worker i from the alpha
 at the end of worker i - 1's segment 1 stream, and segment 1 from the beta at
 the end of worker i + 1's segment 0 stream. Each worker captures its two
 stream ends as boundary vectors in registers that the neighbours read on
-dedicated ports. The segment 1 stream end leaves its pipeline one cycle after
-the segment 0 end, and the capture register holds it in the cycle before the
-neighbour's first pop, so the handover adds no cycle to the half-iteration.
+dedicated ports. The segment 1 stream end is captured in the cycle before the
+neighbour's first pop of its last window and read by that pop, with no cycle
+to spare, while the segment 0 end is ready two cycles early. The handover
+therefore adds no cycle to the half-iteration.
 Worker 0 uses the known-state vector and worker N - 1 the tail vector
 instead.
 
