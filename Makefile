@@ -77,14 +77,14 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SBY   := TMPDIR=/tmp TERM=xterm sby -f -j $(JOBS)
 FORMAL_SVA_F := dv/formal/formal_sva.f
 ADDR_TASKS   := d2_k40 d2_k48 d2_k56 d2_k64
-ORDER_TASKS  := abs_smt abs_smt_order abs_smt_short
+ORDER_TASKS  := prove cover
 
-.PHONY: formal formal-ci formal-sva formal-addr formal-addr-ci formal-order
+.PHONY: formal formal-ci formal-sva formal-addr formal-addr-ci formal-order formal-order-ci
 
 formal: formal-sva formal-addr formal-order
 
-# the shortest addressing proof, for the per-landing run
-formal-ci: formal-sva formal-addr-ci
+# the shortest addressing proof and the ordering induction, for the per-landing run
+formal-ci: formal-sva formal-addr-ci formal-order-ci
 
 formal-sva:
 	mkdir -p $(FORMAL_BUILD)
@@ -103,6 +103,9 @@ formal-addr-ci:
 
 formal-order:
 	$(FORMAL_SBY) --prefix $(FORMAL_BUILD)/order dv/formal/order.sby $(ORDER_TASKS)
+
+formal-order-ci:
+	$(FORMAL_SBY) --prefix $(FORMAL_BUILD)/order dv/formal/order.sby prove
 
 # =============================================================================
 # Mutants

@@ -8,7 +8,6 @@ module dzg_order_formal
     parameter int PROGRESS_BOUND = 320,
     parameter int MAX_ITER_TOP   = 1,
     parameter bit SCHED_FREE     = 1'b0,
-    parameter bit CHECK_HALF     = 1'b1,
     parameter int HB_LATENCY     = 34
 ) (
     input  logic                   clk,
@@ -40,13 +39,17 @@ module dzg_order_formal
   // Constants
   // ===========================================================================
 
-  localparam int SB_DEPTH = 8;
+  localparam int SB_DEPTH = 4;
   localparam int SB_PTR_W = $clog2(SB_DEPTH);
   localparam int SB_COUNT_W = SB_PTR_W + 1;
   localparam int SETUP_MAX = 40;
   localparam int TAIL_MAX = 8;
   localparam int WAIT_W = $clog2(PROGRESS_BOUND + 2);
   localparam int BEATS_W = K_W - 5;
+  localparam int OUT_DEPTH = 8;
+  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int QUEUE_LEN = OUT_DEPTH + 1;
+  localparam int BITS_W = 16;
 
   // ===========================================================================
   // Units under proof
@@ -239,6 +242,14 @@ module dzg_order_formal
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic [BEATS_W-1:0] beats_of_bits(input logic [BITS_W-1:0] bits);
+    return BEATS_W'((bits + BITS_W'(63)) >> 6);
+  endfunction
+
+  function automatic logic decoded_legal(input logic [K_W-1:0] k, input logic [FILL_W-1:0] fill);
+    return ((k == K_W'(40)) || (k == K_W'(128))) && (K_W'(fill) < k);
+  endfunction
+
   // ===========================================================================
   // Scoreboard of accepted descriptors
   // ===========================================================================
@@ -297,6 +308,17 @@ module dzg_order_formal
       end
       if (sb_pop && !sb_empty) sb_rd_ptr <= sb_rd_ptr + 1'b1;
       sb_count <= sb_count + SB_COUNT_W'(sb_push) - SB_COUNT_W'(sb_pop && !sb_empty);
+    end
+  end
+
+  // status beats so far, for the covers
+  logic [1:0] statuses_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      statuses_seen <= '0;
+    end else if (status_accept && (statuses_seen != 2'd3)) begin
+      statuses_seen <= statuses_seen + 1'b1;
     end
   end
 
@@ -392,6 +414,444 @@ module dzg_order_formal
   end
 
   // ===========================================================================
+  // Owner of each hard-bit half
+  // ===========================================================================
+
+  // The claiming job is always the newest one in the scoreboard, because no
+  // descriptor is taken while one waits.
+  logic [1:0][SB_PTR_W-1:0] half_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_slot <= '0;
+    end else if (iterctl_egress_hb_claim) begin
+      half_slot[egress_iterctl_hb_half] <= sb_wr_ptr - 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Job positions in iterctl and egress
+  // ===========================================================================
+
+  // Each owned half is at exactly one of these positions, listed youngest
+  // first: the running job, its delayed done, the done pulse, the done stage
+  // of egress, the completion order, the walk and the output queue.
+  localparam int RANK_W = 3;
+
+  logic    [         1:0]               half_owned;
+  logic    [         1:0]               half_active;
+  logic    [         1:0]               half_pending;
+  logic    [         1:0]               half_pulse;
+  logic    [         1:0]               half_s1;
+  logic    [         1:0]               half_queued;
+  logic    [         1:0]               half_engine;
+  logic    [         1:0]               half_posted;
+  logic    [         1:0]               half_head;
+  logic    [         1:0][  RANK_W-1:0] half_rank;
+  expect_t [         1:0]               half_expect;
+  logic    [SB_PTR_W-1:0]               next_slot;
+  logic    [         1:0][SB_PTR_W-1:0] half_offset;
+  logic    [         1:0]               owned_count;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      half_owned[h] = u_egress.half_state_q[h] != 2'd0;
+      half_active[h] = (u_iterctl.state != 3'd0) && (u_iterctl.job_hb_half == 1'(h));
+      half_pending[h] = u_iterctl.done_pending && (iterctl_egress_job.hb_half == 1'(h));
+      half_pulse[h] = iterctl_egress_done && (iterctl_egress_job.hb_half == 1'(h));
+      half_s1[h] = u_egress.done_valid_s1_q && (u_egress.done_job_s1_q.hb_half == 1'(h));
+      half_queued[h]  = ((u_egress.order_count_q != '0) && (u_egress.order_q[0] == 1'(h)))
+                        || ((u_egress.order_count_q == 2'd2) && (u_egress.order_q[1] == 1'(h)));
+      half_engine[h] = (u_egress.engine_state_q != 2'd0) && (u_egress.engine_half_q == 1'(h));
+      half_expect[h] = sb_entry[half_slot[h]];
+      half_offset[h] = half_slot[h] - sb_rd_ptr;
+      half_head[h] = half_owned[h] && (half_offset[h] == '0);
+      half_rank[h]    = half_posted[h] ? 3'd7 : half_engine[h] ? 3'd6 : half_queued[h] ? 3'd5 :
+                        half_s1[h] ? 3'd4 : half_pulse[h] ? 3'd3 : half_pending[h] ? 3'd2 :
+                        half_active[h] ? 3'd1 : 3'd0;
+    end
+    next_slot   = sb_wr_ptr - 1'b1;
+    owned_count = 2'(half_owned[0]) + 2'(half_owned[1]);
+  end
+
+  // ===========================================================================
+  // Output queue, stream register first
+  // ===========================================================================
+
+  logic [QUEUE_LEN-1:0]       queue_valid;
+  logic [QUEUE_LEN-1:0]       queue_half;
+  logic [QUEUE_LEN-1:0]       queue_user;
+  logic [QUEUE_LEN-1:0][63:0] queue_data;
+  logic [          1:0][ 3:0] queue_data_beats;
+  logic [          1:0][ 3:0] queue_status_beats;
+  logic [          1:0]       queue_any;
+  logic                       queue_first_half;
+  logic                       queue_nonempty;
+
+  always_comb begin
+    logic [OUT_PTR_W-1:0] fifo_slot;
+    fifo_slot      = '0;
+    queue_valid[0] = u_egress.u_out.tvalid_q;
+    queue_half[0]  = u_egress.u_out.beat_half_q;
+    queue_user[0]  = u_egress.u_out.tuser_q;
+    queue_data[0]  = u_egress.u_out.tdata_q;
+    for (int i = 1; i < QUEUE_LEN; i++) begin
+      fifo_slot      = u_egress.u_out.rd_ptr_q + OUT_PTR_W'(i - 1);
+      queue_valid[i] = 32'(u_egress.u_out.count_q) > i - 1;
+      queue_half[i]  = u_egress.u_out.fifo_q[fifo_slot].half;
+      queue_user[i]  = u_egress.u_out.fifo_q[fifo_slot].user;
+      queue_data[i]  = u_egress.u_out.fifo_q[fifo_slot].data;
+    end
+
+    queue_data_beats   = '0;
+    queue_status_beats = '0;
+    for (int i = 0; i < QUEUE_LEN; i++) begin
+      for (int h = 0; h < 2; h++) begin
+        if (queue_valid[i] && (queue_half[i] == 1'(h))) begin
+          if (queue_user[i]) queue_status_beats[h] = queue_status_beats[h] + 1'b1;
+          else queue_data_beats[h] = queue_data_beats[h] + 1'b1;
+        end
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      queue_any[h]   = (queue_data_beats[h] != '0) || (queue_status_beats[h] != '0);
+      half_posted[h] = queue_status_beats[h] != '0;
+    end
+    queue_nonempty   = queue_valid[0] || queue_valid[1];
+    queue_first_half = queue_valid[0] ? queue_half[0] : queue_half[1];
+  end
+
+  // ===========================================================================
+  // Bits still to come from the walk
+  // ===========================================================================
+
+  logic [BITS_W-1:0] walk_bits;
+  logic [BITS_W-1:0] pipe_bits;
+  logic [BITS_W-1:0] engine_bits;
+  logic              engine_walk;
+
+  always_comb begin
+    engine_walk = u_egress.engine_state_q == 2'd1;
+    walk_bits = BITS_W'(u_egress.walk_run_left_q) + BITS_W'(u_egress.walk_rest_q)
+                + BITS_W'(u_egress.walk_bank_last_q - u_egress.walk_bank_q)
+                * (BITS_W'(u_egress.walk_run_first_q) + BITS_W'(u_egress.walk_rest_first_q));
+    pipe_bits = BITS_W'(u_egress.pack_fill_q)
+                + (u_egress.chunk_valid_s1_q ? BITS_W'(u_egress.chunk_len_s1_q) : '0)
+                + (u_egress.chunk_valid_s2_q ? BITS_W'(u_egress.chunk_len_s2_q) : '0);
+    engine_bits = (engine_walk ? walk_bits : '0) + pipe_bits;
+  end
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic expect_legal(input expect_t e);
+    if (e.err == ERR_NONE) begin
+      return (e.max_iter != '0) && (e.max_iter <= ITER_W'(MAX_ITER_TOP))
+             && (e.crc_sel != CRC_SEL_BAD) && (e.beats != '0);
+    end
+    return (e.err >= ERR_K) && (e.err <= ERR_LONG) && (e.beats == '0);
+  endfunction
+
+  function automatic logic desc_match(input desc_t desc, input expect_t e);
+    expect_t from_desc;
+    from_desc          = '0;
+    from_desc.tag      = desc.tag;
+    from_desc.k        = desc.k;
+    from_desc.err      = desc.err;
+    from_desc.crc_sel  = desc.crc_sel;
+    from_desc.max_iter = desc.max_iter;
+    from_desc.beats    = beats_of(desc);
+    return desc_legal(desc) && (from_desc == e);
+  endfunction
+
+  function automatic logic done_match(input done_t job, input expect_t e);
+    logic ok;
+    ok = (job.tag == e.tag) && (job.k == e.k) && (job.crc_sel == e.crc_sel) && (job.err == e.err);
+    if (e.err == ERR_NONE) begin
+      ok = ok && decoded_legal(job.k, job.fill) && (job.halves != '0) &&
+          (job.halves <= {e.max_iter, 1'b0}) &&
+          (e.beats == beats_of_bits(BITS_W'(job.k) - BITS_W'(job.fill)));
+    end else begin
+      ok = ok && (job.halves == '0);
+    end
+    return ok;
+  endfunction
+
+  function automatic logic status_match(input logic [63:0] data, input expect_t e);
+    status_t s;
+    s = status_t'(data);
+    return (s.tag == e.tag) && (s.k == 16'(e.k)) && (s.err == e.err) && !s.aborted
+           && (s.reserved == '0) && (s.reserved_err == '0) && (!s.crc_pass || s.crc_checked)
+           && ((e.err == ERR_NONE)
+               ? ((s.halves != '0) && (s.halves <= {e.max_iter, 1'b0})
+                  && (s.crc_checked == (e.crc_sel != CRC_SEL_NONE)))
+               : ((s.halves == '0) && !s.crc_checked));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic inv_scoreboard_ok;
+  logic inv_next_ok;
+  logic inv_owner_ok;
+  logic inv_order_ok;
+  logic inv_claim_ok;
+  logic inv_iterctl_ok;
+  logic inv_done_ok;
+  logic inv_egress_ok;
+  logic inv_walk_ok;
+  logic inv_queue_ok;
+  logic inv_count_ok;
+  logic inv_out_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // scoreboard and the waiting descriptor
+  always_comb begin
+    logic next_ok;
+    next_ok = desc_match(u_iterctl.next_desc, sb_entry[next_slot]);
+    inv_scoreboard_ok = (sb_count == SB_COUNT_W'(owned_count) + SB_COUNT_W'(u_iterctl.next_valid))
+                        && (sb_wr_ptr == sb_rd_ptr + SB_PTR_W'(sb_count));
+    for (int s = 0; s < SB_DEPTH; s++) begin
+      if (SB_PTR_W'(s - int'(sb_rd_ptr)) < SB_PTR_W'(sb_count)) begin
+        inv_scoreboard_ok = inv_scoreboard_ok && expect_legal(sb_entry[s]);
+      end
+    end
+    inv_next_ok = (!u_iterctl.next_geom_valid || u_iterctl.next_valid)
+                  && (!u_iterctl.next_valid || next_ok);
+  end
+
+  // owned halves, their positions and their age
+  always_comb begin
+    logic [1:0] early;
+    logic [1:0] late;
+    logic [1:0] claimed_once;
+    inv_owner_ok = 1'b1;
+    for (int h = 0; h < 2; h++) begin
+      early[h] = half_active[h] || half_pending[h] || half_pulse[h] || half_s1[h];
+      late[h] = half_queued[h] || half_engine[h] || queue_any[h];
+      claimed_once[h] = 3'(half_active[h]) + 3'(half_pending[h]) + 3'(half_pulse[h])
+                        + 3'(half_s1[h]) == 3'd1;
+      case (u_egress.half_state_q[h])
+        2'd0: inv_owner_ok = inv_owner_ok && !early[h] && !late[h];
+        2'd1: inv_owner_ok = inv_owner_ok && claimed_once[h] && !late[h];
+        2'd2: begin
+          inv_owner_ok = inv_owner_ok && !early[h] && half_queued[h] && !half_engine[h]
+                         && !queue_any[h];
+        end
+        default: begin
+          inv_owner_ok = inv_owner_ok && !early[h] && !half_queued[h]
+                         && (half_engine[h] != half_posted[h]);
+        end
+      endcase
+      if (half_owned[h]) begin
+        inv_owner_ok = inv_owner_ok && (SB_COUNT_W'(half_offset[h]) < SB_COUNT_W'(owned_count))
+                       && expect_legal(half_expect[h]);
+        if (half_active[h] || half_pending[h]) begin
+          inv_owner_ok = inv_owner_ok && (half_expect[h].err == ERR_NONE);
+        end
+      end
+    end
+    if (half_owned[0] && half_owned[1]) begin
+      inv_owner_ok = inv_owner_ok && (half_slot[0] != half_slot[1]);
+    end
+
+    // the older of two owned halves is further along
+    inv_order_ok = (u_egress.order_count_q <= 2'd2)
+                   && ((u_egress.order_count_q != 2'd2)
+                       || (u_egress.order_q[0] != u_egress.order_q[1]));
+    for (int h = 0; h < 2; h++) begin
+      if (half_head[h] && half_owned[1-h]) begin
+        inv_order_ok = inv_order_ok && (half_rank[h] >= half_rank[1-h]);
+        if (half_queued[h] && half_queued[1-h]) begin
+          inv_order_ok = inv_order_ok && (u_egress.order_q[0] == 1'(h));
+        end
+      end
+    end
+    if (queue_nonempty) begin
+      inv_order_ok = inv_order_ok && half_head[queue_first_half];
+    end
+    if (!half_head[0] && !half_head[1]) begin
+      inv_order_ok = inv_order_ok && (head_beats_seen == '0);
+    end
+  end
+
+  // the claim queue holds the halves still inside iterctl, oldest first
+  always_comb begin
+    logic [1:0] in_iterctl;
+    in_iterctl   = half_active | half_pending | half_pulse;
+    inv_claim_ok = claim_count == 2'(in_iterctl[0]) + 2'(in_iterctl[1]);
+    if (claim_count != '0) begin
+      inv_claim_ok = inv_claim_ok && in_iterctl[claim_half[0]]
+                     && ((claim_count != 2'd2) || (claim_half[1] == !claim_half[0]));
+      if (claim_count == 2'd2) inv_claim_ok = inv_claim_ok && half_active[claim_half[1]];
+    end
+  end
+
+  // running job and its delayed done
+  always_comb begin
+    logic [HALF_W-1:0] halves_max;
+    logic              running;
+    halves_max = {u_iterctl.job_desc.max_iter, 1'b0};
+    running = (u_iterctl.state == 3'd3) || (u_iterctl.state == 3'd4);
+    inv_iterctl_ok = (u_iterctl.state <= 3'd4)
+                     && !(u_iterctl.done_pending && iterctl_egress_done)
+                     && (iterctl_crc_setup == ((u_iterctl.state == 3'd1)
+                                               && u_iterctl.job_desc.stop_mode[0]));
+    for (int h = 0; h < 2; h++) begin
+      if (half_active[h]) begin
+        inv_iterctl_ok = inv_iterctl_ok && desc_match(u_iterctl.job_desc, half_expect[h]) &&
+            (u_iterctl.job_desc.err == ERR_NONE);
+      end
+    end
+    if (u_iterctl.state != 3'd0) begin
+      inv_iterctl_ok = inv_iterctl_ok && (u_iterctl.job_halves_max == halves_max)
+                       && (u_iterctl.hi_running <= u_iterctl.hi_announced)
+                       && (u_iterctl.hi_announced <= halves_max)
+                       && (running ? (u_iterctl.hi_announced != '0)
+                                   : ((u_iterctl.hi_announced == '0) && !u_iterctl.stop_hit
+                                      && !iterctl_crc_check))
+                       && (!u_iterctl.stop_hit
+                           || ((u_iterctl.hi_stop != '0) && (u_iterctl.hi_stop <= halves_max)))
+                       && (!(running && iterctl_crc_check) || (u_iterctl.hi_running != '0))
+                       && (!((u_iterctl.state != 3'd1) && u_iterctl.job_desc.stop_mode[0]
+                             && crc_allowed) || (u_iterctl.hi_running != '0));
+    end
+  end
+
+  // job records on their way to the engine
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    geom_t info_geom;
+    /* verilator lint_on UNUSEDSIGNAL */
+    done_t info_job;
+    info_geom   = '0;
+    info_job    = '0;
+    inv_done_ok = 1'b1;
+    for (int h = 0; h < 2; h++) begin
+      if (half_pending[h] || half_pulse[h]) begin
+        inv_done_ok = inv_done_ok && done_match(iterctl_egress_job, half_expect[h]);
+      end
+      if (half_s1[h]) begin
+        inv_done_ok = inv_done_ok && done_match(u_egress.done_job_s1_q, half_expect[h]);
+      end
+      if (half_queued[h] || half_engine[h]) begin
+        info_geom = geom_of_k(u_egress.info_q[h].k);
+        info_job = '0;
+        info_job.tag = u_egress.info_q[h].tag;
+        info_job.k = u_egress.info_q[h].k;
+        info_job.fill = u_egress.info_q[h].fill;
+        info_job.halves = u_egress.info_q[h].halves;
+        info_job.crc_sel = u_egress.info_q[h].crc_sel;
+        info_job.err = u_egress.info_q[h].err;
+        inv_done_ok = inv_done_ok && done_match(info_job, half_expect[h]) && (
+            u_egress.info_q[h].n_log2 == info_geom.n_log2) && (u_egress.info_q[h].w == info_geom.w);
+      end
+    end
+  end
+
+  // engine, chunk pipeline and packer
+  always_comb begin
+    logic pipe_busy;
+    logic last_s1;
+    logic last_s2;
+    pipe_busy = u_egress.chunk_valid_s1_q || u_egress.chunk_valid_s2_q;
+    last_s1 = u_egress.chunk_valid_s1_q && u_egress.chunk_last_s1_q;
+    last_s2 = u_egress.chunk_valid_s2_q && u_egress.chunk_last_s2_q;
+    inv_egress_ok = (u_egress.engine_state_q != 2'd3)
+                    && (!u_egress.chunk_valid_s1_q
+                        || ((u_egress.chunk_len_s1_q != '0) && (u_egress.chunk_len_s1_q <= 7'd64)))
+                    && (!u_egress.chunk_valid_s2_q
+                        || ((u_egress.chunk_len_s2_q != '0) && (u_egress.chunk_len_s2_q <= 7'd64)))
+                    && (32'(u_egress.u_out.count_q) + 32'(u_egress.chunk_valid_s1_q)
+                        + 32'(u_egress.chunk_valid_s2_q) + 32'(last_s1) + 32'(last_s2)
+                        <= OUT_DEPTH)
+                    && !(last_s1 && last_s2) && !(last_s2 && u_egress.chunk_valid_s1_q);
+    case (u_egress.engine_state_q)
+      2'd0: inv_egress_ok = inv_egress_ok && !pipe_busy && (u_egress.pack_fill_q == '0);
+      2'd1: begin
+        inv_egress_ok = inv_egress_ok && !last_s1 && !last_s2
+                        && (u_egress.info_q[u_egress.engine_half_q].err == ERR_NONE);
+      end
+      default: begin
+        inv_egress_ok = inv_egress_ok
+                        && (pipe_busy ? (last_s1 || last_s2) : (u_egress.pack_fill_q == '0));
+        if (u_egress.info_q[u_egress.engine_half_q].err != ERR_NONE) begin
+          inv_egress_ok = inv_egress_ok && !pipe_busy;
+        end
+      end
+    endcase
+  end
+
+  // walk registers of a decoded job
+  always_comb begin
+    logic [NLOG_W-1:0] n_log2;
+    logic [K_W-1:0]    w;
+    n_log2 = u_egress.info_q[u_egress.engine_half_q].n_log2;
+    w = u_egress.info_q[u_egress.engine_half_q].w;
+    inv_walk_ok = !engine_walk
+                  || ((32'(u_egress.walk_bank_last_q) == (1 << n_log2) - 1)
+                      && (u_egress.walk_run_first_q == w) && (u_egress.walk_rest_first_q == '0)
+                      && (u_egress.walk_rest_q == '0)
+                      && (u_egress.walk_bank_q <= u_egress.walk_bank_last_q)
+                      && (u_egress.walk_run_left_q != '0)
+                      && (u_egress.walk_run_left_q <= u_egress.walk_run_first_q));
+  end
+
+  // each job's beats together in the output queue, its status beat last
+  always_comb begin
+    inv_queue_ok = (u_egress.u_out.count_q <= 4'(OUT_DEPTH))
+                   && (u_egress.u_out.wr_ptr_q
+                       == u_egress.u_out.rd_ptr_q + OUT_PTR_W'(u_egress.u_out.count_q));
+    for (int h = 0; h < 2; h++) begin
+      inv_queue_ok = inv_queue_ok && (queue_status_beats[h] <= 4'd1);
+    end
+    for (int i = 0; i < QUEUE_LEN; i++) begin
+      if (queue_valid[i]) begin
+        inv_queue_ok = inv_queue_ok && half_owned[queue_half[i]];
+        if (queue_user[i]) begin
+          inv_queue_ok = inv_queue_ok && status_match(queue_data[i], half_expect[queue_half[i]]);
+        end
+        for (int j = i + 1; j < QUEUE_LEN; j++) begin
+          if (queue_valid[j] && (queue_half[j] == queue_half[i])) begin
+            inv_queue_ok = inv_queue_ok && !queue_user[i];
+          end
+        end
+        if ((i + 1 < QUEUE_LEN) && queue_valid[i+1]) begin
+          inv_queue_ok = inv_queue_ok && ((queue_half[i+1] == queue_half[i]) == !queue_user[i]);
+        end
+      end
+    end
+  end
+
+  // accepted, queued and coming beats of a job add up to its count
+  always_comb begin
+    logic [BITS_W-1:0] accepted;
+    logic [BITS_W-1:0] to_come;
+    accepted     = '0;
+    to_come      = '0;
+    inv_count_ok = 1'b1;
+    for (int h = 0; h < 2; h++) begin
+      if (half_owned[h]) begin
+        accepted = half_head[h] ? BITS_W'(head_beats_seen) : '0;
+        if (half_engine[h]) to_come = BITS_W'(beats_of_bits(engine_bits));
+        else if (half_posted[h]) to_come = '0;
+        else to_come = BITS_W'(half_expect[h].beats);
+        inv_count_ok = inv_count_ok && (accepted + BITS_W'(queue_data_beats[h]) + to_come
+                                        == BITS_W'(half_expect[h].beats));
+      end
+    end
+  end
+
+  // stream register, from reset on
+  always_comb begin
+    inv_out_ok = !u_egress.u_out.abort_armed_q
+                 && (u_egress.u_out.datapath_alive_q
+                     || (!u_egress.u_out.in_packet_q && !u_egress.u_out.tvalid_q))
+                 && (!u_egress.u_out.tvalid_q || !u_egress.u_out.stale_q);
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -457,51 +917,63 @@ module dzg_order_formal
 
   always_ff @(posedge clk) formal_first <= 1'b0;
 
-  m_reset :
-  assume property (@(posedge clk) rst_n == !formal_first);
-  m_desc_legal :
-  assume property (@(posedge clk) !free_desc_valid || desc_legal(free_desc));
+  // Every check is immediate, so that the induction assumes it in the same
+  // step that it holds in, rather than one cycle late.
+  always_comb begin
+    m_reset : assume (rst_n == !formal_first);
+    m_desc_legal : assume (!free_desc_valid || desc_legal(free_desc));
+    // the real scheduler keeps every job longer than the done delay, and the
+    // abstract tasks take that as given
+    m_done_spacing : assume (!SCHED_FREE || done_spacing_ok);
+  end
 
   // ---------------------------------------------------------------------------
   // One-expression forms for the proof
   // ---------------------------------------------------------------------------
 
-  f_status_known :
-  assert property (@(posedge clk) !checks_on || !status_accept || status_known_ok);
-  f_status_tag :
-  assert property (@(posedge clk) !checks_on || !status_accept || status_tag_ok);
-  f_status_fields :
-  assert property (@(posedge clk) !checks_on || !status_accept || status_fields_ok);
-  f_status_beats :
-  assert property (@(posedge clk) !checks_on || !status_accept || status_beats_ok);
-  f_data_known :
-  assert property (@(posedge clk) !checks_on || !data_accept || data_known_ok);
-  f_data_count :
-  assert property (@(posedge clk) !checks_on || !data_accept || data_count_ok);
-  f_last_user :
-  assert property (@(posedge clk) !checks_on || !m_axis_tvalid || last_user_ok);
-  f_inflight :
-  assert property (@(posedge clk) !checks_on || inflight_ok);
-  f_hold :
-  assert property (@(posedge clk) !checks_on || hold_ok);
-  // the real scheduler keeps every job longer than the done delay; the
-  // abstract tasks take that as given
-  m_done_spacing :
-  assume property (@(posedge clk) !SCHED_FREE || done_spacing_ok);
-  f_done_spacing :
-  assert property (@(posedge clk) !checks_on || SCHED_FREE || done_spacing_ok);
-  f_claim :
-  assert property (@(posedge clk) !checks_on || !iterctl_egress_hb_claim || claim_ok);
-  f_done_half :
-  assert property (@(posedge clk) !checks_on || !CHECK_HALF || !iterctl_egress_done || done_half_ok);
-  // a proof with the scheduler cut free drops the bound, which needs its timing
-  f_progress :
-  assert property (@(posedge clk) !checks_on || SCHED_FREE || progress_ok);
+  always_comb begin
+    if (checks_on) begin
+      f_status_known : assert (!status_accept || status_known_ok);
+      f_status_tag : assert (!status_accept || status_tag_ok);
+      f_status_fields : assert (!status_accept || status_fields_ok);
+      f_status_beats : assert (!status_accept || status_beats_ok);
+      f_data_known : assert (!data_accept || data_known_ok);
+      f_data_count : assert (!data_accept || data_count_ok);
+      f_last_user : assert (!m_axis_tvalid || last_user_ok);
+      f_inflight : assert (inflight_ok);
+      f_hold : assert (hold_ok);
+      f_done_spacing : assert (SCHED_FREE || done_spacing_ok);
+      f_claim : assert (!iterctl_egress_hb_claim || claim_ok);
+      f_done_half : assert (!iterctl_egress_done || done_half_ok);
+      // a proof with the scheduler cut free drops the bound, which needs its timing
+      f_progress : assert (SCHED_FREE || progress_ok);
+    end
+  end
+
+  // The auxiliary invariants hold in reset too. They are not gated, so that
+  // the induction cannot start from a state that only looks like a reset.
+  always_comb begin
+    f_inv_scoreboard : assert (inv_scoreboard_ok);
+    f_inv_next : assert (inv_next_ok);
+    f_inv_owner : assert (inv_owner_ok);
+    f_inv_order : assert (inv_order_ok);
+    f_inv_claim : assert (inv_claim_ok);
+    f_inv_iterctl : assert (inv_iterctl_ok);
+    f_inv_done : assert (inv_done_ok);
+    f_inv_egress : assert (inv_egress_ok);
+    f_inv_walk : assert (inv_walk_ok);
+    f_inv_queue : assert (inv_queue_ok);
+    f_inv_count : assert (inv_count_ok);
+    f_inv_out : assert (inv_out_ok);
+  end
 
   c_status_decoded :
   cover property (@(posedge clk) status_accept && (sb_head.err == ERR_NONE));
   c_two_status :
   cover property (@(posedge clk) status_accept && (sb_count == SB_COUNT_W'(2)));
+  c_third_decoded :
+  cover property (@(posedge clk) status_accept && (sb_head.err == ERR_NONE)
+                  && (statuses_seen == 2'd2) && (sb_head.beats == BEATS_W'(2)));
 
 `else
 
@@ -566,6 +1038,43 @@ module dzg_order_formal
   a_progress :
   assert property (@(posedge clk) disable iff (!checks_on) not (stall [* PROGRESS_BOUND + 1]))
   else sva_fail("a_progress");
+
+  a_inv_scoreboard :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_scoreboard_ok)
+  else sva_fail("a_inv_scoreboard");
+  a_inv_next :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_next_ok)
+  else sva_fail("a_inv_next");
+  a_inv_owner :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_owner_ok)
+  else sva_fail("a_inv_owner");
+  a_inv_order :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_order_ok)
+  else sva_fail("a_inv_order");
+  a_inv_claim :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_claim_ok)
+  else sva_fail("a_inv_claim");
+  a_inv_iterctl :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_iterctl_ok)
+  else sva_fail("a_inv_iterctl");
+  a_inv_done :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_done_ok)
+  else sva_fail("a_inv_done");
+  a_inv_egress :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_egress_ok)
+  else sva_fail("a_inv_egress");
+  a_inv_walk :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_walk_ok)
+  else sva_fail("a_inv_walk");
+  a_inv_queue :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_queue_ok)
+  else sva_fail("a_inv_queue");
+  a_inv_count :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_count_ok)
+  else sva_fail("a_inv_count");
+  a_inv_out :
+  assert property (@(posedge clk) disable iff (!checks_on) inv_out_ok)
+  else sva_fail("a_inv_out");
 
 `endif
 
