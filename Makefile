@@ -76,7 +76,7 @@ coverage:
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SBY   := TMPDIR=/tmp TERM=xterm sby -f -j $(JOBS)
 FORMAL_SVA_F := dv/formal/formal_sva.f
-ADDR_TASKS   := d2_k40 d2_k48 d2_k56 d2_k64
+ADDR_TASKS   := d2_k40 d2_k48 d2_k56 d2_k64 free_pdr
 ORDER_TASKS  := prove cover
 
 .PHONY: formal formal-ci formal-sva formal-addr formal-addr-ci formal-order formal-order-ci
