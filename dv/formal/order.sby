@@ -7,7 +7,9 @@
 # verdict are free inputs of the harness.
 # prove: every property and the auxiliary invariants, by 1-induction.
 # cover: three status beats, the third from a decoded job of two data beats.
-# The cover cuts the done delay of iterctl to 2 cycles to stay shallow.
+# The cover cuts the done delay of iterctl to 2 cycles to stay shallow. It
+# writes witness files only, because the VCD traces took three quarters of its
+# run time. The sim command of Yosys (sim -r) replays a witness into a VCD.
 
 [tasks]
 prove
@@ -20,6 +22,7 @@ prove: timeout 900
 cover: mode cover
 cover: depth 40
 cover: timeout 1800
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
