@@ -158,32 +158,126 @@ in a ``return``, which this Verilator release does not count.
 5. Formal
 =========
 
-The harnesses in ``dv/formal`` run at NW = 4 with every legal QPP pair for
-the K under proof. Each property has a one-expression form for SymbiYosys and
-a concurrent form that ``tb_formal_sva.sv`` runs in simulation with random
+The harnesses in ``dv/formal`` run at NW = 4. Each property has a
+one-expression form for SymbiYosys and a concurrent form that
+``tb_formal_sva.sv`` runs in the simulator and in Verilator with random
 stimulus, and exhaustively over every legal K, f1 and f2 up to 128 for the
-addressing harness.
+addressing harness. ``make formal`` runs every task below, and ``make
+formal-ci`` runs the simulation twin, ``addr d2_k40`` and ``order prove``. A
+task that ends in anything but a pass, including an unknown result or a
+time-out, fails its target. The run times were measured on 8 cores with other
+jobs loading the machine.
 
-The following table lists the proofs and their results.
+5.1 Addressing
+--------------
 
-==================  ===============================================  ======================
-Task                Properties                                       Result
-==================  ===============================================  ======================
-``addr d2_k40``     Active lanes distinct and inside the fold,       bounded, depth 132
-                    every (lane, row) read once and written once,
-                    write after read, no access outside the
-                    half-iteration
-``addr d2_k48``     As above, K = 48                                 bounded, depth 144
-``addr d2_k56``     As above, K = 56                                 bounded, depth 156
-``addr d2_k64``     As above, K = 64 (N = 2)                         bounded, depth 120
-``order abs_smt``   Status tags in acceptance order, nothing lost    bounded, about 20
-                    or duplicated, hard-bit half handover            cycles
-==================  ===============================================  ======================
+The addressing harness drives the scheduler and the QPP unit through one
+half-iteration from reset with every legal QPP pair of the K under proof. The
+following table lists its properties and how far each is proved.
 
-The depths cover job setup, a whole half-iteration and its closing check. The
-ordering harness abstracts the hard-bit content, the CRC verdict and the
-scheduler's events, and uses K of 40 or 128. No engine closed an unbounded
-proof. ``make formal-ci`` runs the simulation twin and the K = 40 proof.
+=========================================  ==============================================  ===================
+Property                                   Meaning                                         Result
+=========================================  ==============================================  ===================
+``f_rd_valid``, ``f_wr_valid``             QPP read and write lanes are valid exactly      unbounded
+                                           when their step controls are
+``f_start_step``                           A half-iteration starts at step 0 of            unbounded
+                                           segment 0
+``f_rd_lanes``, ``f_wr_lanes``             Active lanes are the first N, distinct and      bounded
+                                           inside the fold, at a row of the job
+``f_rd_once``, ``f_wr_once``               Every (lane, row) is read once and written      bounded
+                                           once
+``f_wr_after_rd``                          Every write follows the read of its place       bounded
+``f_rd_in_hi``, ``f_wr_in_hi``             No access outside the half-iteration            bounded
+``f_rd_place``, ``f_wr_place``             D1 lanes and rows follow the step               bounded
+``f_rd_step_once``, ``f_wr_step_once``     Every step is read once and written once        bounded
+``f_wr_step_paired``                       A step is written where it was read             bounded
+``f_close_complete``                       At the close every position and step has        bounded
+                                           been read and written
+=========================================  ==============================================  ===================
+
+The following table lists the tasks. The D2 tasks start the job and announce
+the half-iteration as early as allowed, and their depths cover job setup, the
+whole half-iteration and its closing check (K = 64 runs on N = 2).
+``free_pdr`` keeps only the three unbounded properties and allows any start
+and announcement delays and K of 40 to 64. The other properties closed
+neither by pdr nor by induction within 20 minutes on ``d2_k40``.
+
+==================  ===============  ===============================  ==========
+Task                Engine           Result                           Run time
+==================  ===============  ===============================  ==========
+``addr d2_k40``     smtbmc yices     every property, bounded, 132     8 min
+``addr d2_k48``     smtbmc yices     every property, bounded, 144     15 min
+``addr d2_k56``     smtbmc yices     every property, bounded, 156     13 min
+``addr d2_k64``     smtbmc yices     every property, bounded, 120     18 min
+``addr free_pdr``   abc pdr          three properties, unbounded      10 s
+==================  ===============  ===============================  ==========
+
+The four D2 tasks ran in parallel.
+
+5.2 Ordering
+------------
+
+The ordering harness holds ``dzg_iterctl`` and ``dzg_egress`` with the
+decode core cut out. The scheduler events are cut points, so a job spends any
+number of cycles between its start and its landing, and its done follows
+after the real delay of iterctl. Hard-bit writes, QPP and tail readiness and
+the CRC verdict are free inputs, and the hard-bit content and the CRC
+remainder are cut. Decoded jobs have K of 40 or 128 and one iteration.
+Rejected jobs carry any K and any header error code. A scoreboard of the
+accepted descriptors gives the tag, K, error code, CRC selection and beat
+count that each job must leave with. The following table lists the
+properties.
+
+=====================  ========================================================
+Property               Meaning
+=====================  ========================================================
+``f_status_known``     A status beat leaves only while a job is pending
+``f_status_tag``       Its tag is that of the oldest pending job
+``f_status_fields``    K, error code and CRC flags match that job, a decoded
+                       job's halves lie from 1 to twice its iteration limit,
+                       and the reserved bits and ``aborted`` are zero
+``f_status_beats``     It follows exactly (K - F) / 64 hard-bit beats,
+                       rounded up, of its job
+``f_data_known``       A hard-bit beat leaves only while a job is pending
+``f_data_count``       No job sends more hard-bit beats than its count
+``f_last_user``        ``tlast`` equals ``tuser``
+``f_inflight``         The four-entry scoreboard never overflows
+``f_hold``             A beat that is not accepted is held unchanged
+``f_claim``            A job claims a hard-bit half only when one is free
+``f_done_half``        Each done names the half that its job claimed, in
+                       claim order
+``f_done_spacing``     No job ends while the done of the job ahead is
+                       delayed (assumed in the proof)
+``f_progress``         A pending job's status beat leaves within 500 ready
+                       cycles
+=====================  ========================================================
+
+Twelve auxiliary invariants (``f_inv_*``) make the properties inductive. They
+tie each owned hard-bit half to the scoreboard slot of its job and to exactly
+one position in iterctl or egress, keep the older of two jobs ahead of the
+younger, and count every job's hard-bit beats as accepted, queued in the
+output FIFO or still to come from the walk. They hold from reset on, are
+proved with the properties and run in simulation as well. They name internal
+registers of ``dzg_iterctl``, ``dzg_egress`` and ``dzg_egress_out``, so a
+change to those units must be carried into them.
+
+The proof assumes ``f_done_spacing``, which depends on the real scheduler,
+and leaves out ``f_progress``, which needs its timing. Both are checked in
+simulation only. The following table lists the tasks.
+
+==================  ================  =====================================  ==========
+Task                Engine            Result                                 Run time
+==================  ================  =====================================  ==========
+``order prove``     smtbmc bitwuzla   unbounded (1-induction), every         2 min
+                                      property and invariant above
+``order cover``     smtbmc bitwuzla   three status beats, the third from a   2 min
+                                      decoded job with two hard-bit beats,
+                                      reached at step 32
+==================  ================  =====================================  ==========
+
+The cover task cuts the done delay of iterctl to 2 cycles, so that decoded
+jobs reach egress within a shallow depth, and shows that the assumptions of
+the proof leave whole jobs reachable.
 
 6. Mutants
 ==========
