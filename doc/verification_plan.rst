@@ -163,10 +163,10 @@ one-expression form for SymbiYosys and a concurrent form that
 ``tb_formal_sva.sv`` runs in the simulator and in Verilator with random
 stimulus, and exhaustively over every legal K, f1 and f2 up to 128 for the
 addressing harness. ``make formal`` runs every task below, and ``make
-formal-ci`` runs the simulation twin, ``addr d2_k40`` and ``order prove``. A
-task that ends in anything but a pass, including an unknown result or a
-time-out, fails its target. The run times were measured on 8 cores with other
-jobs loading the machine.
+formal-ci`` runs the simulation twin, ``addr d2_k40`` and ``order prove`` in
+about 6 minutes. A task that ends in anything but a pass, including an unknown
+result or a time-out, fails its target. The run times were measured on 8
+cores with other jobs loading the machine.
 
 5.1 Addressing
 --------------
@@ -268,7 +268,7 @@ simulation only. The following table lists the tasks.
 ==================  ================  =====================================  ==========
 Task                Engine            Result                                 Run time
 ==================  ================  =====================================  ==========
-``order prove``     smtbmc bitwuzla   unbounded (1-induction), every         2 min
+``order prove``     smtbmc bitwuzla   unbounded (1-induction), every         40 s
                                       property and invariant above
 ``order cover``     smtbmc bitwuzla   three status beats, the third from a   2 min
                                       decoded job with two hard-bit beats,
