@@ -130,10 +130,11 @@ module dzg_qpp
   logic [ NW-1:0][LANE_W-1:0]             down_bank;
   logic                                   snap_fire;
 
-  // W - 2 f2 is kept in a register, so that each wrap is one add beside the plain one
+  // W - 2 f2 is kept in a register, so that each wrap is one add beside the
+  // plain one. The job constants hold while the setup is ready.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wrap_row <= '0;
-    else wrap_row <= job_w - job_inc_row;
+    else if (qpp_iterctl_ready) wrap_row <= job_w - job_inc_row;
   end
 
   always_comb begin
