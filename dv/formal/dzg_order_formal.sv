@@ -224,7 +224,8 @@ module dzg_order_formal
   function automatic logic desc_legal(input desc_t desc);
     logic ok;
     if (desc.err == ERR_NONE) begin
-      ok = ((desc.k == K_W'(40)) || (desc.k == K_W'(128))) && (K_W'(desc.fill) < desc.k)
+      ok = ((desc.k == K_FIELD_W'(40)) || (desc.k == K_FIELD_W'(128)))
+           && (K_FIELD_W'(desc.fill) < desc.k)
            && (desc.max_iter != '0) && (desc.max_iter <= ITER_W'(MAX_ITER_TOP))
            && (desc.crc_sel != CRC_SEL_BAD)
            && !((desc.crc_sel == CRC_SEL_NONE) && desc.stop_mode[0]);
@@ -235,10 +236,10 @@ module dzg_order_formal
   endfunction
 
   function automatic logic [BEATS_W-1:0] beats_of(input desc_t desc);
-    logic [K_W-1:0] bits;
-    bits = desc.k - K_W'(desc.fill);
+    logic [K_FIELD_W-1:0] bits;
+    bits = desc.k - K_FIELD_W'(desc.fill);
     if (desc.err != ERR_NONE) return '0;
-    return BEATS_W'((bits + K_W'(63)) >> 6);
+    return BEATS_W'((bits + K_FIELD_W'(63)) >> 6);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -246,21 +247,23 @@ module dzg_order_formal
     return BEATS_W'((bits + BITS_W'(63)) >> 6);
   endfunction
 
-  function automatic logic decoded_legal(input logic [K_W-1:0] k, input logic [FILL_W-1:0] fill);
-    return ((k == K_W'(40)) || (k == K_W'(128))) && (K_W'(fill) < k);
+  function automatic logic decoded_legal(input logic [K_FIELD_W-1:0] k,
+                                         input logic [FILL_W-1:0] fill);
+    return ((k == K_FIELD_W'(40)) || (k == K_FIELD_W'(128))) && (K_FIELD_W'(fill) < k);
   endfunction
 
   // ===========================================================================
   // Scoreboard of accepted descriptors
   // ===========================================================================
 
+  // K is kept whole, because a rejected job reports all 16 bits of its field
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [K_W-1:0]     k;
-    err_e               err;
-    crc_sel_e           crc_sel;
-    logic [ITER_W-1:0]  max_iter;
-    logic [BEATS_W-1:0] beats;
+    logic [TAG_W-1:0]     tag;
+    logic [K_FIELD_W-1:0] k;
+    err_e                 err;
+    crc_sel_e             crc_sel;
+    logic [ITER_W-1:0]    max_iter;
+    logic [BEATS_W-1:0]   beats;
   } expect_t;
 
   expect_t [  SB_DEPTH-1:0] sb_entry;
@@ -736,7 +739,7 @@ module dzg_order_formal
         inv_done_ok = inv_done_ok && done_match(u_egress.done_job_s1_q, half_expect[h]);
       end
       if (half_queued[h] || half_engine[h]) begin
-        info_geom = geom_of_k(u_egress.info_q[h].k);
+        info_geom = geom_of_k(u_egress.info_q[h].k[K_W-1:0]);
         info_job = '0;
         info_job.tag = u_egress.info_q[h].tag;
         info_job.k = u_egress.info_q[h].k;

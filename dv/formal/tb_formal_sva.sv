@@ -228,13 +228,13 @@ module tb;
     desc.alg      = alg_e'($urandom_range(1));
     if ($urandom_range(99) < order_error_percent) begin
       desc.err      = err_e'($urandom_range(int'(ERR_LONG), int'(ERR_K)));
-      desc.k        = K_W'($urandom);
+      desc.k        = K_FIELD_W'($urandom);
       desc.fill     = FILL_W'($urandom);
       desc.max_iter = ITER_W'($urandom);
       desc.crc_sel  = crc_sel_e'($urandom_range(3));
     end else begin
       desc.err = ERR_NONE;
-      desc.k = ($urandom_range(1) == 1) ? K_W'(128) : K_W'(40);
+      desc.k = ($urandom_range(1) == 1) ? K_FIELD_W'(128) : K_FIELD_W'(40);
       desc.fill =
           FILL_W'($urandom_range(int'(desc.k) - 1 < FILL_MAX ? int'(desc.k) - 1 : FILL_MAX));
       desc.max_iter = ITER_W'($urandom_range(2, 1));
