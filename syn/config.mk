@@ -17,6 +17,11 @@ export SYNTH_NETLIST_FILES ?= $(SYN_DIR)../build/syn/nw8/dzg_tdec.v
 export VERILOG_FILES       ?= $(SYNTH_NETLIST_FILES)
 export SDC_FILE             = $(SYN_DIR)dzg_tdec.sdc
 
+# The units stay modules through the layout, so the routed netlist can be
+# proved unit by unit
+export SYNTH_HIERARCHICAL    = 1
+export OPENROAD_HIERARCHICAL = 1
+
 # ---------------------------------------------------------------------------
 # Macros
 # ---------------------------------------------------------------------------
