@@ -201,3 +201,34 @@ equivalent with eqy (``make mutants-equiv``), and two are waived with their
 reasons in the table: a bubble after every output beat that no requirement
 measures, and a beat count that differs only for K values the header check
 rejects.
+
+7. Sign-off runs
+================
+
+Sign-off runs on the 8-worker build outside the per-landing CI, and is
+repeated on the final RTL. Each target exits non-zero when its result is not
+a clean pass, and a check that cannot run counts as a failure.
+The command lines and the tools behind them are described in the tools
+README.
+
+``make synth-nw8`` synthesizes the 8-worker build with every unit kept as a
+module with the ports of its RTL. It fails when the clock is missed by the
+layout estimate, or when a memory of the LLR buffer, extrinsic memory, NII
+store or alpha LIFO is not built from macros.
+
+``make pnr`` places and routes that netlist at the slow (WC) and fast (BC)
+corners with the unit modules and their ports kept. It starts again from the
+netlist when the netlist, the layout settings or the constraints change.
+
+``make pnr-timing`` times the routed design at both corners on extracted
+wires, with the separate minimum and maximum port delays of the constraints.
+It fails on any router DRC violation, unrouted net or open wire, and on
+negative setup or hold slack at either corner. It also writes the routed
+netlist for the equivalence check.
+
+``make equiv`` proves the routed netlist equal to the RTL with one
+equivalence job for each unit and parameter set and one for the top's own
+logic, with the memory macros compared at their pins. Every job has a
+wall-clock budget, and a job that ends without a proof, including one that
+runs out of time, fails the target. A unit missing from the netlist, or a
+netlist module that no job covers, also fails it.
