@@ -32,14 +32,20 @@ SYN_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Synthesis
 # ---------------------------------------------------------------------------
 
-# one run: build folder, file list
-SYN_RUN = mkdir -p $(1) && \
+# Units that the 8-worker netlist keeps apart, one equivalence job each
+SYN_UNITS      := dzg_reset_sync dzg_regs dzg_ingress dzg_llrbuf \
+                  dzg_iterctl dzg_qpp dzg_tail dzg_extmem dzg_xbar \
+                  dzg_nii_store dzg_siso dzg_crc_loop dzg_hb_delay dzg_egress
+
+# one run: build folder, file list, kept modules
+SYN_RUN = rm -rf $(1) && mkdir -p $(1) && \
           /usr/bin/time -f 'wall %e s, peak %M KiB' \
           $(SYNTH_BIN) $(SYN_SCRIPT) $(abspath $(1)) $(2) $(SYN_SDC) $(SYN_THREADS) \
-            '$(SYN_DONT_USE)' $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
+            '$(SYN_DONT_USE)' '$(3)' $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
             > $(1)/synth.log 2>&1; \
           status=$$?; tail -n 3 $(1)/synth.log; test $$status -eq 0 && \
-          $(PYTHON) $(SYN_CHECK) $(1)/synth.log $(1)/dzg_tdec.v
+          $(PYTHON) $(SYN_CHECK) $(1)/synth.log \
+            $(if $(3),$(1)/dzg_tdec_flat.v,$(1)/dzg_tdec.v)
 
 .PHONY: synth synth-nw8
 
@@ -47,7 +53,7 @@ synth:
 	$(call SYN_RUN,$(SYN_BUILD)/nw32,$(RTL_F))
 
 synth-nw8:
-	$(call SYN_RUN,$(SYN_BUILD)/nw8,$(RTL_NW8_F))
+	$(call SYN_RUN,$(SYN_BUILD)/nw8,$(RTL_NW8_F),$(SYN_UNITS))
 
 # ---------------------------------------------------------------------------
 # Layout: NW = 8 through the OpenROAD flow, routed at both corners
@@ -56,76 +62,83 @@ synth-nw8:
 PNR_HOME       ?= $(abspath $(SYN_BUILD)/pnr)
 PNR_NETLIST    ?= $(abspath $(SYN_BUILD)/nw8/dzg_tdec.v)
 PNR_TARGET     ?= route
-PNR_CORES      ?= 4
+PNR_CORES      ?= $(JOBS)
 PNR_RESULTS     = $(PNR_HOME)/results/asap7/dzg_tdec_nw8/base
 PNR_WC_LIBS     = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 PNR_BC_LIBS     = $(subst _SS_,_FF_,$(SYN_CELL_LIBS)) $(SYN_MACRO_LIBS)
+PNR_INPUTS      = $(PNR_NETLIST) $(abspath syn/config.mk syn/dzg_tdec.sdc tools/pnr_hooks.tcl)
 
-# The netlist copy is kept, or each call would start again from the floorplan
-PNR_KEEP        = $(if $(wildcard $(PNR_RESULTS)/1_2_yosys.v), \
-                  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
+# Settings of tools/pnr_hooks.tcl, ahead of every step that can change cells
+PNR_HOOK_STEPS  = FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO \
+                  IO_PLACEMENT GLOBAL_PLACE RESIZE DETAIL_PLACE \
+                  REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL
+PNR_HOOKS       = $(foreach step,$(PNR_HOOK_STEPS),PRE_$(step)_TCL=$(abspath tools/pnr_hooks.tcl))
 
 .PHONY: pnr pnr-timing
 
+# The flow's netlist copy is kept (-o), or each call would start again from
+# the floorplan. New inputs clear the run, because -o would hide them.
 pnr:
+	@command -v $(LAYOUT_BIN) > /dev/null || { echo "FAIL: $(LAYOUT_BIN) not found"; exit 1; }
+	@test -f $(PNR_NETLIST) || { echo "FAIL: no netlist $(PNR_NETLIST)"; exit 1; }
 	mkdir -p $(PNR_HOME)
-	cd $(PNR_HOME) && /usr/bin/time -f 'wall %e s, peak %M KiB' \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_KEEP) \
+	sha256sum $(PNR_INPUTS) > $(PNR_HOME)/inputs.new
+	cmp -s $(PNR_HOME)/inputs.new $(PNR_HOME)/inputs.sha256 || \
+	  rm -rf $(PNR_HOME)/results $(PNR_HOME)/logs $(PNR_HOME)/reports $(PNR_HOME)/objects
+	cd $(PNR_HOME) || exit 1; keep=""; \
+	  if [ -f $(PNR_RESULTS)/1_2_yosys.v ]; then \
+	    keep="-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc"; \
+	  fi; \
+	  /usr/bin/time -f 'wall %e s, peak %M KiB' \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile $$keep $(PNR_HOOKS) \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(PNR_HOME) \
-	  OPENROAD_EXE=$(shell command -v $(LAYOUT_BIN)) \
+	  OPENROAD_EXE=$$(command -v $(LAYOUT_BIN)) \
 	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  NUM_CORES=$(PNR_CORES) \
-	  $(PNR_TARGET) > $(PNR_HOME)/pnr.log 2>&1
+	  $(PNR_TARGET) > $(PNR_HOME)/pnr.log 2>&1 || \
+	  { tail -n 40 $(PNR_HOME)/pnr.log; echo "FAIL: layout stopped, see $(PNR_HOME)/pnr.log"; exit 1; }
+	mv $(PNR_HOME)/inputs.new $(PNR_HOME)/inputs.sha256
+	tail -n 1 $(PNR_HOME)/pnr.log
 
-# Timing of the routed design at both corners, from extracted wires
+PNR_ROUTED      = $(PNR_HOME)/dzg_tdec_routed.v
+
+# Timing at both corners from extracted wires, DRC, opens and the routed netlist
 pnr-timing:
+	@test -f $(PNR_RESULTS)/5_route.odb || { echo "FAIL: no routed layout, run make pnr"; exit 1; }
+	@sha256sum $(PNR_INPUTS) | cmp -s - $(PNR_HOME)/inputs.sha256 || \
+	  { echo "FAIL: the layout is older than its netlist or settings, run make pnr"; exit 1; }
+	rm -f $(PNR_HOME)/timing.log $(PNR_ROUTED)
 	cd $(PNR_HOME) && \
 	  RESULTS_DIR=$(PNR_RESULTS) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
-	  WC_LIB_FILES="$(PNR_WC_LIBS)" BC_LIB_FILES="$(PNR_BC_LIBS)" \
+	  WC_LIB_FILES="$(PNR_WC_LIBS)" BC_LIB_FILES="$(PNR_BC_LIBS)" NETLIST_OUT=$(PNR_ROUTED) \
 	  /usr/bin/time -f 'wall %e s, peak %M KiB' \
-	  $(LAYOUT_BIN) -exit $(abspath tools/pnr_timing.tcl) > $(PNR_HOME)/timing.log 2>&1
+	  $(LAYOUT_BIN) -exit $(abspath tools/pnr_timing.tcl) > $(PNR_HOME)/timing.log 2>&1 || \
+	  { tail -n 20 $(PNR_HOME)/timing.log; echo "FAIL: timing run stopped"; exit 1; }
+	$(PYTHON) tools/check_pnr.py $(PNR_HOME)/timing.log --layout-log $(PNR_HOME)/pnr.log \
+	  --sdc $(PNR_RESULTS)/5_route.sdc
 
 # ---------------------------------------------------------------------------
-# Equivalence of a synthesized netlist against the RTL
+# Equivalence: one job per unit and parameter set, and one for the top's glue
 # ---------------------------------------------------------------------------
 
-# The checker refuses inputs in its own folder, so they sit one level below
-empty        :=
-space        := $(empty) $(empty)
-comma        := ,
+EQ_BUILD      ?= $(abspath $(SYN_BUILD)/equiv)
+EQ_WALL       ?= 1800
+EQ_JOBS       ?= 4
+EQ_THREADS    ?= 2
+EQ_ARGS       ?=
 
-EQ_LIBS       = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
-EQ_LIB_LIST   = $(subst $(space),$(comma) ,$(foreach l,$(EQ_LIBS),'$(l)'))
-EQ_WALL      ?= 3000
+# one run: netlist, build folder
+EQ_RUN = $(PYTHON) tools/equiv.py --netlist $(1) --build $(2) \
+           --file-list $(RTL_NW8_F) --lib $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
+           --units $(SYN_UNITS) --budget $(EQ_WALL) --jobs $(EQ_JOBS) \
+           --threads $(EQ_THREADS) $(EQ_ARGS)
 
-# one check: build folder of the netlist, file list
-EQ_RUN = rm -rf $(1)/eq && mkdir -p $(1)/eq/in && \
-         $(SYNTH_BIN) ref --top dzg_tdec $(addprefix --lib ,$(EQ_LIBS)) \
-           -o $(1)/eq/in/ref.v --findings $(1)/eq/in/findings.txt -f $(2) > $(1)/eq/ref.log 2>&1 && \
-         cp $(1)/dzg_tdec.v $(1)/eq/in/net.v && cp -r $(1)/stages $(1)/eq/in/stages && \
-         printf '%s\n' \
-           "input_paths:" \
-           "  - ['in/ref.v', 'in/ref.v.boxes']" \
-           "  - ['in/net.v', 'in/ref.v.boxes']" \
-           "verilog_design1_top: 'dzg_tdec'" \
-           "verilog_design2_top: 'dzg_tdec'" \
-           "liberty_files: [$(EQ_LIB_LIST)]" \
-           "mode: replace" \
-           "golden_x: dont_care" \
-           "coarse_cells: true" \
-           "clock: ['aclk']" \
-           "hints: ['in/stages']" \
-           "threads: $(SYN_THREADS)" \
-           "budget_wall_s: $(EQ_WALL)" \
-           "report_json: 'report.json'" \
-           "log_file: 'eq.log'" > $(1)/eq/job.yaml && \
-         cd $(1)/eq && $(EQUIV_BIN) --config job.yaml
+.PHONY: equiv equiv-synth
 
-.PHONY: equiv equiv-nw8
-
+# the routed netlist that make pnr-timing writes
 equiv:
-	$(call EQ_RUN,$(abspath $(SYN_BUILD)/nw32),$(RTL_F))
+	$(call EQ_RUN,$(PNR_ROUTED),$(EQ_BUILD)/routed)
 
-equiv-nw8:
-	$(call EQ_RUN,$(abspath $(SYN_BUILD)/nw8),$(RTL_NW8_F))
+equiv-synth:
+	$(call EQ_RUN,$(abspath $(SYN_BUILD)/nw8/dzg_tdec.v),$(EQ_BUILD)/synth)

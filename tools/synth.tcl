@@ -2,15 +2,16 @@
 # synth.tcl : gatesyn synthesis of dzg_tdec with reports
 # =============================================================================
 
-# Usage: gatesyn tools/synth.tcl OUT_DIR FILE_LIST SDC THREADS DONT_USE LIB..
+# Usage: gatesyn tools/synth.tcl OUT_DIR FILE_LIST SDC THREADS DONT_USE KEEP LIB..
+# KEEP lists the modules that stay apart, or is empty for a flat netlist.
 # Liberty files come in the order given, macros last.
 
 # =============================================================================
 # Arguments
 # =============================================================================
 
-lassign $argv out_dir file_list sdc_file thread_count dont_use
-set lib_files [lrange $argv 5 end]
+lassign $argv out_dir file_list sdc_file thread_count dont_use keep_modules
+set lib_files [lrange $argv 6 end]
 set top dzg_tdec
 
 # =============================================================================
@@ -64,6 +65,11 @@ foreach define $defines {
 }
 read_rtl {*}$read_options {*}$sources
 
+# Kept units have the ports of the text, so each can be proved on its own
+if {[llength $keep_modules] > 0} {
+  set_keep_hierarchy -ports {*}$keep_modules
+}
+
 # Keep register polarity so that equivalence pairs registers by name
 set_design_rules -same_polarity
 
@@ -93,6 +99,9 @@ proc endpoint_group {name} {
 }
 
 write_netlist $out_dir/$top.v
+if {[llength $keep_modules] > 0} {
+  write_netlist -flat -paths $out_dir/${top}_flat.v
+}
 
 section results
 report_results
