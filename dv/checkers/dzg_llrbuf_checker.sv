@@ -142,8 +142,22 @@ module dzg_llrbuf_checker
     end
   end
 
+  // Checks start one cycle after a reset has been seen. The initializer keeps
+  // the flag low under a random start state, before the first reset edge.
+  logic reset_seen = 1'b0;
+  logic checks_on = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on <= 1'b0;
+    else checks_on <= checks_on || reset_seen;
+  end
+
   always @(posedge clk) begin
-    if (rst_n && step_d[DeliverDelay-1].valid) begin
+    if (checks_on && step_d[DeliverDelay-1].valid) begin
       step_t delivered;
       int    word;
       int    last_row;

@@ -476,8 +476,9 @@ module dzg_addr_formal
     wr_step_paired_ok = rd_step_seen_now[wr_t] && (step_place[wr_t] == place_of(qpp_xbar_wr));
     close_complete_ok = (rd_seen == full_map) && (wr_seen == full_map)
                         && (rd_step_seen == full_steps) && (wr_step_seen == full_steps);
+    // segment 0 reads downward from the middle
     start_step_ok     = sched_all_step.valid && sched_all_step.seg_first && !sched_all_step.seg
-                        && (sched_all_step.step == '0);
+                        && (sched_all_step.step == K_W'(job_geom.s0) - 1'b1);
     job_legal = (free_k_sel < 3'(K_CHOICES)) && K_ALLOWED[free_k_sel] &&
         qpp_pair_legal(int'(k_of_sel(free_k_sel)), int'(free_f1), int'(free_f2));
   end
