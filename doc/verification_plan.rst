@@ -15,21 +15,29 @@ which one is fixed.
 
 The following table lists the model files in ``dv/model``.
 
-==================  ===========================================================
-File                Content
-==================  ===========================================================
-``lte.py``          QPP coefficients for every legal K, LTE encoder with
-                    termination, CRC, BPSK over AWGN and LLR quantization
-``dzg_model.py``    Bit-exact model of the decoder, vectorized over workers,
-                    with the worker-level function used by the SISO testbench
-``dzg_float.py``    Floating-point Log-MAP decoder over the whole block, the
-                    accuracy reference
-``accuracy.py``     Block error rate study of the fixed-point model against
-                    the floating-point reference
-``vectors.py``      Input and expected output beats of a job list
-``test_model.py``   Self-checks, including a scalar loop-by-loop model that
-                    the vectorized model must match at every half-iteration
-==================  ===========================================================
+========================  ===========================================================
+File                      Content
+========================  ===========================================================
+``lte.py``                QPP coefficients for every legal K, LTE encoder with
+                          termination, CRC, BPSK over AWGN and LLR quantization
+``dzg_model.py``          Bit-exact model of the decoder, vectorized over workers,
+                          with the worker-level function used by the SISO testbench
+``dzg_float.py``          Floating-point Log-MAP decoder over the whole block, the
+                          accuracy reference
+``dzg_sched_float.py``    Floating-point arithmetic for the model's schedule core,
+                          which splits the accuracy gap into the schedule's part
+                          and the arithmetic's part
+``accuracy.py``           Block error rate study of the fixed-point model against
+                          the floating-point reference, with the boundary schedules
+                          of the architecture, section 3.6
+``vectors.py``            Input and expected output beats of a job list
+``test_model.py``         Self-checks: a scalar loop-by-loop model that the
+                          vectorized model must match at every half-iteration, the
+                          worker function chained over all workers against the
+                          block model, and the opposite schedule on one worker with
+                          whole-segment windows against the full-block float
+                          decoder
+========================  ===========================================================
 
 2. Testbenches
 ==============
@@ -52,13 +60,18 @@ testbench-side model, never from the design.
 Unit                Testbench                               Expected values
 ==================  ======================================  ========================================
 dzg_siso            ``dv/siso/tb_dzg_siso.sv``              ``worker_pass`` of the model, every E,
-                                                            hard bit and boundary vector
+                                                            hard bit, stored vector and handed
+                                                            stream end, with the neighbour ports
+                                                            driven at a real neighbour's cycle
 dzg_tail            ``dv/siso/tb_dzg_tail.sv``              tail vectors of the model
 dzg_ingress         ``dv/ingress/tb_dzg_ingress.sv``        word image built from the stream mapping
-dzg_llrbuf          ``dv/llrbuf/tb_dzg_llrbuf.sv``          LLR of every worker and step
+dzg_llrbuf          ``dv/llrbuf/tb_dzg_llrbuf.sv``          LLR of every worker and step, segment 0
+                                                            descending, from the step contract
 dzg_qpp             ``dv/qpp/tb_qpp.sv``                    Pi(j) computed directly in Python
 dzg_sched           ``dv/sched/tb_sched.sv``                step streams from the schedule rules
 dzg_iterctl         ``dv/sched/tb_iterctl.sv``              job order, halves and handshakes
+dzg_crc_loop        ``dv/crc/tb_crc_loop.sv``               bit-serial CRC of the natural-order bits
+dzg_hb_delay        ``dv/crc/tb_hb_delay.sv``               queue model with drops
 dzg_xbar            ``dv/xbar/dzg_xbar_tb.sv``              lane and worker permutations
 dzg_extmem          ``dv/xbar/dzg_extmem_tb.sv``            associative-array memory model
 RAM wrappers        ``dv/xbar/dzg_ram_tb.sv``               associative-array memory model
@@ -122,17 +135,24 @@ Checker                     Invariants
 ==========================  ===================================================
 ``dzg_qpp_checker``         Active lanes distinct and inside the fold, every
                             address read once and written once per
-                            half-iteration
+                            half-iteration, each write after its own read
 ``dzg_xbar_checker``        Write permutation a bijection, enabled groups
                             inside the fold, fixed latencies
-``dzg_siso_checker``        State-metric spread below 512, alpha pushed before
-                            popped, LIFO bounds, output pattern
-``dzg_nii_store_checker``   Write queue, read and write rows, fold geometry
+``dzg_siso_checker``        State-metric spread below 512, stream metric pushed
+                            before popped in each segment, pop order per
+                            segment direction, last window never before the
+                            neighbour's stream end, output pattern
+``dzg_nii_store_checker``   Write queue, read and write rows, fold geometry,
+                            each entry read before its rewrite
 ``dzg_iterctl_checker``     Descriptor and half handshakes, done after landing,
-                            halves of each job
+                            halves of each job, step and write-step order of
+                            both segment directions
+``dzg_crc_loop_checker``    Fold columns ready at every window fold, segment 0
+                            folded from the middle window first
 ``dzg_ingress_checker``     Stream handshake, one write a cycle, claims
 ``dzg_llrbuf_checker``      One access per macro a cycle, reads of the
-                            decoding half only
+                            decoding half only, every delivered row in the
+                            buffered word or the tail of its direction
 ``dzg_egress_checker``      Output held until accepted, order, no write into a
                             draining half
 ``dzg_regs_checker``        AXI4-Lite channel rules
@@ -152,8 +172,10 @@ cover points there include both algorithms, every stop mode and CRC select,
 K = 40 and 6,144, every worker count, CRC pass and fail, 1, 2 and 30
 half-iterations, every error code, output stalls, full buffers and soft reset
 during decoding. The exclusions in ``dv/coverage/exclusions.txt`` carry one
-reason each: two unreachable state codes, and five functions whose arms end
-in a ``return``, which this Verilator release does not count.
+reason each, and only two are left: the unreachable state codes of egress
+and iterctl. The checkers' own cover points are reported but do not fail the
+run. One of them, ``c_both_done`` of the egress checker (both hard-bit halves
+finished and waiting), has never been hit.
 
 5. Formal
 =========
