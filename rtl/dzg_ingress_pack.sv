@@ -70,26 +70,41 @@ module dzg_ingress_pack
   logic [  ACC_LLRS-1:0][LLR_W-1:0] acc_q;
   logic [     CNT_W-1:0]            cnt_q;
 
-  logic                             word_ready;
+  // The word and room tests of the next cycle are registered with the count.
+  // item_take reaches the ingress FIFO pop and the wide item enables, so it
+  // must come from a few gates of registers, not from the count compare.
+  logic                             word_ready_q;
+  logic [     CNT_W-1:0]            cnt_rest_q;
+  logic                             room_q;
+  logic                             room_rest_q;
+
   logic                             flush_take;
   logic                             start_take;
   logic                             data_take;
   logic                             emit;
   logic                             emit_tails;
   logic [     CNT_W-1:0]            cnt_left;
+  logic [     CNT_W-1:0]            cnt_d;
+  logic [     CNT_W-1:0]            cnt_rest_d;
+  logic                             active_d;
+  logic [     LEN_W-1:0]            word_len_d;
   logic [  ACC_LLRS-1:0][LLR_W-1:0] acc_shifted;
   logic [  ACC_LLRS-1:0][LLR_W-1:0] acc_d;
+  logic [  ACC_LLRS-1:0]            put_hold;
+  logic [  ACC_LLRS-1:0]            put_rest;
+  logic [  ACC_LLRS-1:0][LLR_W-1:0] llr_hold;
+  logic [  ACC_LLRS-1:0][LLR_W-1:0] llr_rest;
 
-  assign word_ready = active_q && (cnt_q >= CNT_W'(word_len_q));
   assign flush_take = item_valid && item_flush && active_q;
   assign start_take = item_valid && item_start && !active_q;
-  assign emit = word_ready && !flush_take;
+  assign emit = word_ready_q && !flush_take;
   assign emit_tails = emit && (stream_q == STREAM_TAILS);
-  assign cnt_left = emit ? (cnt_q - CNT_W'(word_len_q)) : cnt_q;
+  assign cnt_left = emit ? cnt_rest_q : cnt_q;
 
-  // A beat is taken while at most one beat's worth stays behind
+  // A beat is taken while at most one beat's worth stays behind. A data item
+  // is never a flush, so word_ready_q stands for emit here.
   assign data_take = item_valid && !item_start && !item_flush && active_q
-                     && (cnt_left <= CNT_W'(BEAT_LLRS));
+                     && (word_ready_q ? room_rest_q : room_q);
   assign item_take = start_take || flush_take || data_take;
 
   always_comb begin
@@ -103,24 +118,45 @@ module dzg_ingress_pack
     end
   end
 
+  // Beat placement for both outcomes of the emit
   always_comb begin
     for (int j = 0; j < ACC_LLRS; j++) begin
-      logic [CNT_W-1:0] offset;
-      offset   = CNT_W'(j) - cnt_left;
+      logic [CNT_W-1:0] offset_hold;
+      logic [CNT_W-1:0] offset_rest;
+      offset_hold = CNT_W'(j) - cnt_q;
+      offset_rest = CNT_W'(j) - cnt_rest_q;
+      put_hold[j] = (CNT_W'(j) >= cnt_q) && (offset_hold < CNT_W'(item_nvalid));
+      put_rest[j] = (CNT_W'(j) >= cnt_rest_q) && (offset_rest < CNT_W'(item_nvalid));
+      llr_hold[j] = item_llrs[offset_hold[3:0]];
+      llr_rest[j] = item_llrs[offset_rest[3:0]];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < ACC_LLRS; j++) begin
       acc_d[j] = acc_shifted[j];
-      if (data_take && (CNT_W'(j) >= cnt_left) && (offset < CNT_W'(item_nvalid))) begin
-        acc_d[j] = item_llrs[offset[3:0]];
+      if (data_take && (word_ready_q ? put_rest[j] : put_hold[j])) begin
+        acc_d[j] = word_ready_q ? llr_rest[j] : llr_hold[j];
       end
     end
   end
 
+  assign cnt_d = (flush_take || start_take) ? '0 : cnt_left + (data_take ? CNT_W'(item_nvalid) : '0);
+  assign cnt_rest_d = cnt_d - CNT_W'(word_len_d);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_q <= '0;
-    end else if (flush_take || start_take) begin
-      cnt_q <= '0;
+      cnt_q        <= '0;
+      word_ready_q <= 1'b0;
+      cnt_rest_q   <= '0;
+      room_q       <= 1'b1;
+      room_rest_q  <= 1'b1;
     end else begin
-      cnt_q <= cnt_left + (data_take ? CNT_W'(item_nvalid) : '0);
+      cnt_q        <= cnt_d;
+      word_ready_q <= active_d && (cnt_d >= CNT_W'(word_len_d));
+      cnt_rest_q   <= cnt_rest_d;
+      room_q       <= (cnt_d <= CNT_W'(BEAT_LLRS));
+      room_rest_q  <= (cnt_rest_d <= CNT_W'(BEAT_LLRS));
     end
   end
 
@@ -146,9 +182,38 @@ module dzg_ingress_pack
   assign bank_left_next = bank_left_q - K_W'(WORD_ROWS);
   assign fill_left_next = (fill_left_q > FILL_W'(word_len_q)) ? (fill_left_q - FILL_W'(word_len_q)) : '0;
 
+  // Job state and word length, also read ahead by the word test
+  always_comb begin
+    active_d   = active_q;
+    word_len_d = word_len_q;
+    if (start_take) begin
+      active_d   = item_ok;
+      word_len_d = LEN_W'(WORD_ROWS);
+    end else if (flush_take || emit_tails) begin
+      active_d = 1'b0;
+    end else if (emit) begin
+      if (bank_more) begin
+        word_len_d = (bank_left_next > K_W'(WORD_ROWS)) ? LEN_W'(WORD_ROWS) : LEN_W'(bank_left_next);
+      end else if (bank_last && (stream_q == 2'd2)) begin
+        word_len_d = LEN_W'(TAILS);
+      end else begin
+        word_len_d = LEN_W'(WORD_ROWS);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q    <= 1'b0;
+      active_q   <= 1'b0;
+      word_len_q <= '0;
+    end else begin
+      active_q   <= active_d;
+      word_len_q <= word_len_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       half_q      <= 1'b0;
       n_log2_q    <= '0;
       w_q         <= '0;
@@ -160,10 +225,8 @@ module dzg_ingress_pack
       addr_q      <= '0;
       base_q      <= '0;
       bank_left_q <= '0;
-      word_len_q  <= '0;
       fill_left_q <= '0;
     end else if (start_take) begin
-      active_q    <= item_ok;
       half_q      <= item_half;
       n_log2_q    <= item_n_log2;
       w_q         <= item_w;
@@ -175,17 +238,13 @@ module dzg_ingress_pack
       addr_q      <= '0;
       base_q      <= '0;
       bank_left_q <= item_w;
-      word_len_q  <= LEN_W'(WORD_ROWS);
       fill_left_q <= item_fill;
-    end else if (flush_take || emit_tails) begin
-      active_q <= 1'b0;
-    end else if (emit) begin
+    end else if (emit && !emit_tails) begin
       fill_left_q <= fill_left_next;
 
       // Next word of the bank, moving to the next fold at a lane's end
       if (bank_more) begin
         bank_left_q <= bank_left_next;
-        word_len_q  <= (bank_left_next > K_W'(WORD_ROWS)) ? LEN_W'(WORD_ROWS) : LEN_W'(bank_left_next);
         if (fold_end) begin
           lane_word_q <= '0;
           addr_q      <= base_q;
@@ -199,7 +258,6 @@ module dzg_ingress_pack
         // First word of the next bank or stream
         lane_word_q <= '0;
         bank_left_q <= w_q;
-        word_len_q  <= LEN_W'(WORD_ROWS);
         if (bank_last) begin
           stream_q    <= stream_q + 2'd1;
           bank_q      <= '0;
@@ -207,7 +265,6 @@ module dzg_ingress_pack
           base_q      <= base_q + LLR_ADDR_W'(LANE_WORDS);
           addr_q      <= base_q + LLR_ADDR_W'(LANE_WORDS);
           fill_left_q <= (stream_q == 2'd0) ? fill_q : '0;
-          if (stream_q == 2'd2) word_len_q <= LEN_W'(TAILS);
         end else begin
           bank_q <= bank_q + LANE_W'(1);
           lane_q <= bank_q + LANE_W'(1);

@@ -33,7 +33,11 @@ module dzg_ingress_checker
     input logic  [           4:0] pack_word_len,
     input logic                   pack_emit,
     input logic                   pack_data_take,
-    input logic  [           5:0] pack_cnt_left
+    input logic  [           5:0] pack_cnt_left,
+    input logic                   pack_word_ready,
+    input logic  [           5:0] pack_cnt_rest,
+    input logic                   pack_room,
+    input logic                   pack_room_rest
 );
 
   localparam logic [1:0] ParseIdle = 2'd0;
@@ -97,6 +101,19 @@ module dzg_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     pack_emit |-> pack_active && (pack_cnt >= 6'(pack_word_len)) && (pack_word_len != 5'd0));
 
+  // The word and room flags are registered a cycle ahead of the count
+  a_word_ready_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_word_ready == (pack_active && (pack_cnt >= 6'(pack_word_len))));
+
+  a_cnt_rest_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_cnt_rest == pack_cnt - 6'(pack_word_len));
+
+  a_room_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pack_room == (pack_cnt <= 6'd16)) && (pack_room_rest == (pack_cnt_rest <= 6'd16)));
+
   a_take_room :
   assert property (@(posedge clk) disable iff (!rst_n) pack_data_take |-> (pack_cnt_left <= 6'd16));
 
@@ -140,5 +157,9 @@ bind dzg_ingress dzg_ingress_checker u_ingress_checker (
     .pack_word_len             (u_pack.word_len_q),
     .pack_emit                 (u_pack.emit),
     .pack_data_take            (u_pack.data_take),
-    .pack_cnt_left             (u_pack.cnt_left)
+    .pack_cnt_left             (u_pack.cnt_left),
+    .pack_word_ready           (u_pack.word_ready_q),
+    .pack_cnt_rest             (u_pack.cnt_rest_q),
+    .pack_room                 (u_pack.room_q),
+    .pack_room_rest            (u_pack.room_rest_q)
 );
