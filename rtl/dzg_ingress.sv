@@ -308,8 +308,8 @@ module dzg_ingress
   assign fifo_pop  = fifo_head_valid && (!head_needs_item || item_ready);
   assign item_load = fifo_pop && head_needs_item;
 
-  // Beat count. fifo_pop arrives late through the packer's ready, so both
-  // candidate values are formed from registers first and picked with AND-OR,
+  // Beat count. fifo_pop drives a large fan-out from the packer's ready, so
+  // both candidate values are formed from registers first and picked with AND-OR,
   // which keeps synthesis from moving the decrement behind the select.
   logic [BEAT_CNT_W-1:0] beats_left_dec;
   logic                  beats_load_head;
@@ -353,7 +353,7 @@ module dzg_ingress
   end
 
   // Job fields are loaded while their beat waits at the head, without
-  // fifo_pop, which arrives late through the packer's ready. They are read
+  // fifo_pop, which already drives a large fan-out. They are read
   // only for the later beats of the same job, which cannot reach the head
   // before the pop.
   logic job_load;
@@ -478,7 +478,7 @@ module dzg_ingress
   end
 
   // The entry is written while the head waits, without fifo_pop, which
-  // arrives too late to enable the whole descriptor. The slot is free because
+  // would otherwise enable the whole descriptor as well. The slot is free because
   // the queue is never full when a descriptor is pushed, and its pointer moves
   // only on the pop.
   assign desc_write = fifo_head_valid && desc_push;
