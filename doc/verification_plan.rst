@@ -202,7 +202,7 @@ Property                                   Meaning                              
 =========================================  ==============================================  ===================
 ``f_rd_valid``, ``f_wr_valid``             QPP read and write lanes are valid exactly      unbounded
                                            when their step controls are
-``f_start_step``                           A half-iteration starts at step 0 of            unbounded
+``f_start_step``                           A half-iteration starts at step S0 - 1 of       unbounded
                                            segment 0
 ``f_rd_lanes``, ``f_wr_lanes``             Active lanes are the first N, distinct and      bounded
                                            inside the fold, at a row of the job
