@@ -387,3 +387,29 @@ logic, with the memory macros compared at their pins. Every job has a
 wall-clock budget, and a job that ends without a proof, including one that
 runs out of time, fails the target. A unit missing from the netlist, or a
 netlist module that no job covers, also fails it.
+
+9. Release 1.0
+==============
+
+Release 1.0 was verified on its own RTL with the runs in the following
+table. Their figures are in the README.
+
+==========================  ===================================================
+Run                         Scope
+==========================  ===================================================
+``make ci``                 Lint, model self-checks, unit and top-level tests,
+                            elaboration, coverage, ``formal-ci`` and mutants,
+                            on a clean clone
+``make sweep``              Half-iteration length at every legal K
+``make accuracy``           The accuracy study, 400 blocks per point
+``make formal``             Every addressing and ordering task of section 5
+``make synth``              Synthesis and timing at 32 workers
+``make synth-nw8``          Synthesis and timing at 8 workers
+``make pnr-timing``         Layout at 8 workers (``make pnr``), both corners
+``make equiv``              The routed 8-worker netlist against the RTL
+``make gls``                The synthesized 8-worker netlist, from unknown state
+==========================  ===================================================
+
+The 32-worker build is not laid out, because the layout is specified at eight
+workers, and it has no equivalence check. The routed netlist is not
+simulated.
