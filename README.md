@@ -122,7 +122,8 @@ study.
 ## Release 1.0
 
 The following were run on the RTL of this release: `make ci` on a clean
-clone (lint, test, elab, coverage, formal-ci and mutants), `make sweep`,
+clone (lint, test, elab, coverage, formal-ci and mutants, 29 minutes on 8
+cores with other runs loading the machine), `make sweep`,
 `make accuracy`, `make synth`, `make synth-nw8`, `make pnr`,
 `make pnr-timing`, `make equiv`, `make gls` and `make formal`. The 32-worker
 build is synthesized and timed but not laid out, as the layout is specified
