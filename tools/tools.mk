@@ -12,15 +12,16 @@ SIM_CACHE     ?= $(BUILD)/sim-cache
 # one testbench run: file lists, top, then seed and plusargs
 SIM_RUN        = $(SIM_BIN) sim --timescale 1ps/1ps --cache $(SIM_CACHE) --top $(1) --seed $(2) $(3)
 
-# random initial state of the design under test
-SIM_RANDOM     = --two-state=random:$(1) --two-state-module dzg_tdec
+# random initial state of the design under test: seed, then the top (dzg_tdec when empty)
+SIM_RANDOM     = --two-state=random:$(1) --two-state-module $(or $(2),dzg_tdec)
 
 # ---------------------------------------------------------------------------
 # Elaboration checks
 # ---------------------------------------------------------------------------
 
 ELAB_BIN      := gatesyn
-ELAB_RUN       = $(ELAB_BIN) lint --top dzg_tdec --rules chip --no-latches --portable \
+# file list options, then the top (dzg_tdec when empty)
+ELAB_RUN       = $(ELAB_BIN) lint --top $(or $(2),dzg_tdec) --rules chip --no-latches --portable \
                  $(foreach m,$(MACRO_MODELS),--ours $(m)) $(1)
 
 # ---------------------------------------------------------------------------
