@@ -20,7 +20,7 @@ include tools/synth.mk
 
 .PHONY: ci lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv coverage clean
 
-# per-landing checks; synthesis, layout and the long proofs run outside it
+# per-landing checks of both blocks; synthesis, layout and the long proofs run outside it
 ci: lint test elab coverage formal-ci mutants
 
 # =============================================================================
@@ -158,6 +158,61 @@ accuracy:
 
 accuracy-quick:
 	$(PYTHON) dv/model/accuracy.py --quick
+
+# =============================================================================
+# LDPC decoder
+# =============================================================================
+
+LDPC_RTL_F       := rtl/dzg_ldpc.f
+LDPC_RTL_Z96_F   := rtl/dzg_ldpc_z96.f
+LDPC_CHECKER_F   := dv/ldpc/checkers/checkers.f
+LDPC_TB_F        := dv/ldpc/tb/tb.f
+LDPC_TOP_FILES   := $(LDPC_RTL_F),$(MACRO_F),$(LDPC_CHECKER_F),$(LDPC_TB_F)
+LDPC_KNOWN       := dv/tests/ldpc_known_issues.txt
+LDPC_RUN_ARGS     = --known $(LDPC_KNOWN) --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' $(ONLY_ARGS)
+
+.PHONY: ldpc-ci ldpc-lint ldpc-test ldpc-test-model ldpc-test-units ldpc-test-top \
+        ldpc-sweep ldpc-elab ldpc-accuracy ldpc-accuracy-quick ldpc-table
+
+ldpc-ci: ldpc-lint ldpc-test ldpc-elab
+
+ldpc-lint:
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_ldpc -f $(LDPC_RTL_F) -f $(MACRO_F)
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_ldpc -f $(LDPC_RTL_Z96_F) -f $(MACRO_F)
+	slang --top dzg_ldpc -q -f $(LDPC_RTL_F) -f $(MACRO_F)
+	slang --top dzg_ldpc -q -f $(LDPC_RTL_Z96_F) -f $(MACRO_F)
+
+ldpc-test: ldpc-test-model ldpc-test-units ldpc-test-top
+
+# the graph table must match its generator and data file
+ldpc-table:
+	$(PYTHON) rtl/gen/dzg_ldpc_graph_gen.py --check
+
+ldpc-test-model: ldpc-table
+	$(PYTHON) -m pytest -q dv/ldpc/model
+
+ldpc-test-units:
+	$(PYTHON) dv/run_tests.py --list dv/tests/ldpc_units.txt --build $(BUILD)/ldpc-units $(LDPC_RUN_ARGS)
+
+ldpc-test-top:
+	$(PYTHON) dv/run_tests.py --list dv/tests/ldpc_tests.txt --build $(BUILD)/ldpc-top \
+	  --top tb --files $(LDPC_TOP_FILES) --recipes dv/tests/ldpc_recipes.py --skip ldpc_sweep \
+	  --random '$(call SIM_RANDOM,{seed},dzg_ldpc)' $(LDPC_RUN_ARGS)
+
+ldpc-sweep:
+	$(PYTHON) dv/run_tests.py --list dv/tests/ldpc_tests.txt --build $(BUILD)/ldpc-top \
+	  --top tb --files $(LDPC_TOP_FILES) --recipes dv/tests/ldpc_recipes.py --only ldpc_sweep \
+	  --known $(LDPC_KNOWN) --jobs 1 --timeout 7200 --sim '$(SIM_TEMPLATE)'
+
+ldpc-elab:
+	$(call ELAB_RUN,-f $(LDPC_RTL_F),dzg_ldpc)
+	$(call ELAB_RUN,-f $(LDPC_RTL_Z96_F),dzg_ldpc)
+
+ldpc-accuracy:
+	$(PYTHON) dv/ldpc/model/accuracy.py
+
+ldpc-accuracy-quick:
+	$(PYTHON) dv/ldpc/model/accuracy.py --quick
 
 clean:
 	rm -rf $(BUILD)

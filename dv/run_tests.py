@@ -59,7 +59,7 @@ def run_one(test, args):
                  for word in test['recipe'].split(':')]
         gen = [sys.executable, os.path.join(ROOT, words[0])] + words[1:]
     elif test['recipe'] != '-':
-        gen = [sys.executable, os.path.join(ROOT, 'dv/tests/recipes.py'),
+        gen = [sys.executable, os.path.join(ROOT, args.recipes),
                '--recipe', test['recipe'], '--seed', test['seed'],
                '--out', folder, '--nw', str(args.nw)]
     if gen:
@@ -119,6 +119,8 @@ def main():
     parser.add_argument('--sim', required=True)
     parser.add_argument('--build', required=True)
     parser.add_argument('--nw', type=int, default=32)
+    parser.add_argument('--recipes', default='dv/tests/recipes.py',
+                        help='recipe script of the model, relative to the repository')
     parser.add_argument('--known', default=os.path.join(ROOT, 'dv/tests/known_issues.txt'))
     parser.add_argument('--only', nargs='*', default=[])
     parser.add_argument('--skip', nargs='*', default=[])

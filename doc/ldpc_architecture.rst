@@ -1,0 +1,233 @@
+=========================================
+Dziggetai-TDEC LDPC decoder architecture
+=========================================
+
+The LDPC decoder is a layered offset-normalized min-sum decoder with Z_MAX
+lanes. One edge of the lifted graph, a circulant of Z checks, passes the
+datapath per cycle. Posterior (APP) values are kept per column in one word of
+Z_MAX lanes, stored in the rotation of the last layer that wrote the column,
+so that a single shifter on the read side serves every edge and the write side
+has none. A pending-write scoreboard per bank is the only hazard rule. Two APP
+banks let the next job load while the current one decodes, and two hard-bit
+halves let output backpressure stand without stalling decoding.
+
+The ports, job format and arithmetic are those of the interface
+specification. Z_MAX is 384 for the product and for synthesis, 96 for layout,
+and a small value (8 or 12) for unit tests and proofs.
+
+1. Block diagram
+================
+
+The units and the main paths between them are drawn below.
+
+::
+
+                 descriptor                     edge stream
+   s_axis --> ingress -------> ctrl <-------------------- graph
+    128 b        |             |  ^  delta, tag             (table, V mod Z)
+                 | columns     |  |  write and layer events
+                 v             v  |
+              appmem ------> shift ------> cnu ---------+
+              2 banks  read   Z_MAX lanes   V2C, min,    |
+              68 x Z_MAX                    record, FIFO |
+                 ^   ^                      update       |
+                 |   +------------------ APP writes -----+
+                 |  sign bits
+                 +--------> egress ------> m_axis  64 b
+                            rotator, halves, packer, CRC
+
+   s_axil <--> regs (identification, control, soft reset, counters)
+
+2. Units
+========
+
+The following table lists the units in build order. Every unit is prefixed
+``dzg_ldpc_``.
+
+==========  ==================================================================
+Unit        Function
+==========  ==================================================================
+ingress     Header checks, descriptor queue, LLR saturation, fillers forced to
+            +31, punctured columns written as zero, packing of the dense
+            stream into Z-lane column words, one written per cycle
+appmem      Two APP banks of 68 columns, each on 1R1W register files, with the
+            port multiplexing between ingress, ctrl, cnu and egress
+graph       Generated constant table of both base graphs, edges of each layer
+            in the searched schedule order, and the shift P = V mod Z by a
+            pipelined conditional-subtract chain
+ctrl        Job start, layer and edge issue, one pending-write scoreboard and
+            one set of rotation registers per bank, per-bank job context,
+            iteration count, stop verdict, job end and handover to egress
+shift       Cyclic rotation of a Z_MAX-lane word by any amount below Z, two
+            stages
+cnu         V2C, min1, min2, index and sign accumulation per lane, scaled and
+            offset record, C2V record memory, V2C FIFO, update and write-back,
+            parity and hard-decision change for the stop test
+egress      Readout of the information columns through a one-bit rotator, two
+            hard-bit halves, packing into 64-bit beats, CRC, status beats in
+            job order
+regs        Identification and Z_MAX, control and soft reset, sticky error
+            status, job, iteration, non-converged and CRC-failure counters
+==========  ==================================================================
+
+3. Decoding
+===========
+
+3.1 Layered schedule
+--------------------
+
+One iteration processes layers 0 to M - 1 in natural order, and within a
+layer one edge per cycle. Row r < M of either base graph touches only columns
+below kb + M, so the first M layers decode the M-row code exactly. A layer's
+result depends on the set of its inputs only, so the generator orders the
+edges of each layer to cut stalls (section 3.4) and the reference model does
+not know that order.
+
+3.2 Relative rotation
+---------------------
+
+A column stored in rotation r holds the natural bit (i + r) mod Z in lane i.
+Columns are loaded in rotation 0. An edge of shift P reads its column through
+the shifter by delta = (P - r) mod Z, formed by one subtract and a conditional
+add of Z, so that lane i of the rotated word belongs to check i of the layer.
+The update writes the column back in rotation P, so the write path has no
+shifter. Each bank has a rotation register per column (68 x 9 bits), which
+takes P when the write is done. P travels with the edge. Because the
+scoreboard forbids a read between an edge's read and its write, the next read
+always sees the rotation of the data it reads, and a dropped write (section
+3.5) leaves register and memory agreeing. At job end egress reads the kb
+information columns and rotates their sign bits back by (Z - r) mod Z in a
+one-bit instance of the same shifter.
+
+3.3 Edge pipeline
+-----------------
+
+The following table gives the stages of an edge issued in cycle t. Stages E0
+to E4 run for every edge in issue order and never stall once an edge has
+issued. The update stages U0 to U2 run a layer's edges in issue order once its
+record is formed.
+
+=====  ======  ======  ========================================================
+Stage  Cycle   Unit    Work
+=====  ======  ======  ========================================================
+E0     t       ctrl    Scoreboard check and set, delta, APP read enable
+E1     t + 1   shift   APP word of the edge's bank, first shifter stage
+E2     t + 2   shift   Second shifter stage. cnu reads the layer's C2V record
+                       for its first edge (not in iteration 1)
+E3     t + 3   cnu     Old C2V from the record on the macro output, V2C with
+                       saturation, FIFO push of V2C and the hard decision read,
+                       min1, min2, index, sign and parity accumulation
+E4     t + 4   cnu     Last edge only: scaled and offset record, record queued
+                       for update and for the C2V memory write. The FIFO read of
+                       the layer's first edge is issued (U0)
+U1             cnu     New C2V, APP = sat(V2C + C2V), hard-decision change
+U2     w       cnu     APP write in rotation P, write event to ctrl, which
+                       clears the pending bit and sets the rotation register
+=====  ======  ======  ========================================================
+
+The first write of a layer whose last edge issued in cycle t_last comes in
+cycle t_last + 6 at the earliest (P_PIPE = 6, within the budget of 7), the
+following writes in consecutive cycles. A layer's writes start only after the
+previous layer's last write and, for a speculative layer, after the verdict.
+A column written in cycle w may be issued again in cycle w + 1.
+
+ctrl holds an edge at E0 when its column is pending in its bank, when 64
+edges are issued and not written (the V2C FIFO depth), or when the edge is a
+layer's last and three layers have formed or are forming their record without
+having finished their writes (the update record queue depth).
+
+3.4 Edge order
+--------------
+
+The generator of the graph table searches the order of the edges in each
+layer by simulating the timing of section 3.3 cycle by cycle, over eight
+iterations, for every M of both graphs with most weight on base graph 1 at
+M = 46 and M = 4. The order is one per layer for every M. Its report of
+cycles per iteration for every M is reproduced in section 6.
+
+3.5 Iterations and early stop
+-----------------------------
+
+Each layer forms, per lane, the parity of the hard decisions of the values it
+reads, and every write compares the new hard decision with the one read. An
+iteration passes the stop test when every layer's parity is zero in every
+lane below Z and no write changed a hard decision. cnu reports one layer event
+per layer with its last write, and ctrl ANDs the M events of an iteration
+into its verdict, per bank.
+
+In syndrome mode the first layer of iteration i + 1 is issued before the
+verdict of iteration i is known, marked speculative. Its writes, APP and C2V,
+wait in cnu for the verdict. On stop they are dropped: the pending bits are
+cleared, the rotation registers and the C2V record keep their values, so the
+hard bits are those of the iteration that passed. Layer 1 of iteration i + 1
+is not issued before the verdict, so at most one speculative layer is
+outstanding.
+
+Fillers and punctured columns take part in the stop test like every other
+column. The test is then a check of the whole M-row codeword, and fillers,
+which start at +31, do not need a lane mask that would follow the rotation.
+
+3.6 Job overlap
+---------------
+
+The first edge of the next job may issue in the cycle after the last edge of
+the previous one, because the two jobs use different banks and every edge
+carries its bank. Every job field the datapath reads (Z, alpha, beta) is held
+per bank in ctrl and selected by the edge's bank at every stage, and the
+verdict is accumulated per bank, so the tail of one job and the head of the
+next never share a context.
+
+4. Memories
+===========
+
+The following table gives the memories at Z_MAX = 384.
+
+=================  ===========================  ============================  ========
+Memory             Shape                        Wrapper and macro             Macros
+=================  ===========================  ============================  ========
+APP, two banks     68 x 3,072 each              dzg_ram_1r1w, 64 x 64         192
+C2V records        46 x 13,056                  dzg_ram_sp_wide, 64 x 256     51
+V2C FIFO           64 x 3,456                   dzg_ram_1r1w, 64 x 64         54
+Hard-bit halves    2 x 22 x 384                 dzg_ram_1r1w                  see synthesis
+Rotation regs      2 x 68 x 9                   flops                         0
+Scoreboards        2 x 68                       flops                         0
+Update records     3 x 384 x 16                 flops                         0
+=================  ===========================  ============================  ========
+
+A C2V record holds per lane the scaled and offset min1 and min2 (5 bits each),
+the index of min1 (5 bits) and the sign of every V2C of the layer (19 bits).
+The record memory is single-ported. It is read once per layer at E2 of the
+layer's first edge, so that the record appears on the macro output at E3 and
+is held there for the whole layer, and written once per layer from a
+single-entry write buffer whenever no read is due. Layers have at least three
+edges, so consecutive reads are three cycles apart and the buffer empties
+before the next record is formed. The first iteration of a job reads no
+record.
+
+The update side needs per lane only min1, min2, the index and the product of
+the signs, because the sign of each V2C comes back from the FIFO. Its queue of
+three such records is the reason for the in-flight layer limit of section 3.3.
+
+5. Job flow and reset
+=====================
+
+ingress loads good jobs alternately into the two banks and hands a descriptor
+to ctrl through a queue once the last column is written. ctrl starts the
+oldest loaded job as soon as the previous job has issued its last edge. When a
+job's bank has no pending write and all its layer events are in, ctrl hands
+egress the bank, the rotation registers of its information columns and the
+status fields. egress reads the bank out into a free hard-bit half and frees
+the bank for ingress. A rejected job takes no bank, and its descriptor passes
+ctrl in order behind the jobs before it.
+
+The block reset and the soft reset drop every job in flight. The state that
+keeps the two streams framed is reset only by the block reset: after a soft
+reset ingress discards the rest of a job it was inside through its tlast,
+and egress holds a valid beat until it is taken and closes the packet with an
+aborted status beat.
+
+6. Measured figures
+===================
+
+The figures of this block are collected in the README with the make target
+that measured each.

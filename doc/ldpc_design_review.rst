@@ -1,0 +1,99 @@
+======================================
+Dziggetai-TDEC LDPC decoder review
+======================================
+
+The plan of the LDPC decoder was reviewed before design work by reviewers who
+had no part in it and worked concrete cases through it. Each finding below was
+shown with a failing case, and the plan was changed as stated. The last column
+names the test, assertion or run that covers the case. A test named there
+that does not pass, or does not exist yet, is listed among the known issues
+of the README.
+
+1. Findings
+===========
+
+The following table lists the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Base graph 1, Z = 384, M = 46, syndrome stop after iteration 2. The
+       speculative layer 0 of iteration 3 reads column 2 (last written with
+       P = 8) with P = 50. A rotation register that took P at the read keeps
+       50 after the write is dropped, so egress rotates the column back by
+       334 instead of 376.
+     - serious
+     - The rotation register takes P when the write is done, and P travels
+       with the edge. A dropped write leaves it unchanged.
+     - test ``stop_random`` (stops at iteration 2 or later on both graphs,
+       hard bits checked)
+   * - L2
+     - The same job. The speculative layer sets 19 scoreboard bits whose
+       writes are dropped. If a dropped write does not clear its bit, the next
+       job in that bank waits forever on column 0.
+     - serious
+     - A dropped write clears its bit as a write does. One scoreboard per
+       bank. A job ends only when its bank has no pending bit.
+     - test ``stop_random`` (each stop followed at once by another job),
+       scoreboard-empty assertion in ``dzg_ldpc_ctrl_checker``
+   * - L3
+     - Base graph 1, Z = 384, M = 46, alpha 12 and beta 1, followed directly
+       by base graph 2, Z = 2, M = 4, alpha 16 and beta 0. With one job
+       context the first job's last record is scaled with the second job's
+       alpha and beta and its verdict masks lanes above 2.
+     - serious
+     - Every job field the datapath reads and the verdict accumulators are
+       held per bank and selected by the edge's bank at every stage.
+     - test ``overlap``
+   * - L4
+     - Base graph 1, Z = 384, M = 46, noiseless, one iteration. The punctured
+       columns start at zero and are corrected in the first iteration, so a
+       bit named "every check satisfied" reads 0 for a correct block whose
+       CRC passes.
+     - medium
+     - The status bit is named converged and defined as the stop test on
+       the job's last iteration. The CRC verdict is the check of the data.
+     - test ``stop_first`` (a codeword with zero punctured bits converges in
+       iteration 1, a one-iteration job is not converged while its CRC
+       passes), model self-checks
+   * - L5
+     - Soft reset after beat 800 of a 1,585-beat input while the output is
+       stalled mid packet. Ingress would parse beat 801 as a header and
+       egress would drop a valid beat and never send tlast.
+     - serious
+     - Ingress discards through the tlast of the job it was inside. Egress
+       holds its valid beat until taken and closes the packet with an
+       aborted status beat.
+     - tests ``soft_reset_input`` and ``soft_reset_output``
+   * - L6
+     - Base graph 2, Z = 2, F = 15 (K' = 5) with CRC16, or F = 0 (K' = 20)
+       with CRC24A. Every other check passes and the CRC is longer than the
+       block.
+     - medium
+     - Such a header is rejected with error code 7.
+     - test ``bad_headers``, model self-checks
+   * - L7
+     - Base graph 1, Z = 384, M = 46, eight iterations, back to back.
+       Recomputed 3,487, 3,727, 3,974 and 4,221 cycles per block at a
+       read-to-write latency of 6, 7, 8 and 9 cycles, against the 4,000-cycle
+       target.
+     - serious
+     - The read-to-write latency is a budget of at most 7 cycles beyond the
+       accumulation. The stages are listed in the architecture, section 3.3
+       (6 cycles). The generator searches the edge order by simulating the
+       pipeline.
+     - test ``throughput`` and the generator's cycle report for every M
+   * - L8
+     - The layout at Z_MAX = 96 is estimated at 55,000 to 65,000 cells, past
+       the 40,000 cells above which a reduced size is allowed.
+     - none
+     - No change. The requirements allow a reduced size and set no cap. The
+       README states the layout's cell count and size.
+     - layout run at Z_MAX = 96
