@@ -12,11 +12,12 @@ import shutil
 import subprocess
 import sys
 
+from blocks import BLOCKS, rtl_sources
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 SEED        = 'dziggetai-mutants-1'
 PER_CLASS   = 15
-EXCLUDED    = ('dzg_pkg.sv', 'dzg_tdec.sv')
 OPERATORS   = ('invert_if', 'eq_ne', 'rel_edge', 'add_sub', 'bit_const', 'drop_term',
                'and_or', 'const_off', 'swap_ternary', 'bit_index', 'drop_not')
 
@@ -36,25 +37,6 @@ TYPE_WORDS = {'logic', 'wire', 'reg', 'bit', 'int', 'integer', 'localparam', 'pa
               'genvar', 'input', 'output', 'inout', 'typedef', 'import', 'byte', 'shortint',
               'longint', 'var', 'automatic'}
 
-# Unit of each file, its unit tests by preference, and the top-level test used
-# while no unit test of it is listed
-TESTS_OF = [
-    (r'dzg_siso.*|dzg_nii_store', 'siso',       ['siso_w1_n32'], 'k6144_it6'),
-    (r'dzg_tail',                 'tail',       ['tail'],        'k6144_it1'),
-    (r'dzg_ram_1r1w|dzg_ram_sp',  'ram',        ['ram'],         'k6144_it1'),
-    (r'dzg_egress.*',             'egress',     ['egress'],      'fillers'),
-    (r'dzg_ingress.*',            'ingress',    ['ingress'],     'k40_first'),
-    (r'dzg_llrbuf',               'llrbuf',     ['llrbuf'],      'k6144_it1'),
-    (r'dzg_regs',                 'regs',       ['regs'],        'regs_reset'),
-    (r'dzg_sched',                'sched',      ['sched'],       'iterations'),
-    (r'dzg_iterctl',              'iterctl',    ['iterctl'],     'iterations'),
-    (r'dzg_qpp.*',                'qpp',        ['qpp'],         'workers'),
-    (r'dzg_xbar',                 'xbar',       ['xbar'],        'workers'),
-    (r'dzg_extmem',               'extmem',     ['extmem'],      'workers'),
-    (r'dzg_reset_sync',           'reset_sync', ['reset_sync'],  'regs_reset'),
-    (r'dzg_crc_loop',             'crc_loop',   ['crc_loop_nw32'], 'stop_crc'),
-    (r'dzg_hb_delay',             'hb_delay',   ['hb_delay_nw32'], 'crc_k1088'),
-]
 
 
 # =============================================================================
@@ -574,9 +556,9 @@ def shuf(items, seed):
     return [line for line in result.stdout.split('\n') if line]
 
 
-def unit_and_test(name, units_listed):
+def unit_and_test(name, units_listed, block):
     stem = name[:-3]
-    for pattern, unit, unit_tests, top_test in TESTS_OF:
+    for pattern, unit, unit_tests, top_test in BLOCKS[block]['tests_of']:
         if re.fullmatch(pattern, stem):
             listed = [test for test in unit_tests if test in units_listed]
             listed += [test for test in units_listed if test.startswith(unit + '_')]
@@ -594,7 +576,7 @@ def listed_tests(path):
     return names
 
 
-def builds(rtl_list, path, new_line, line_number, folder):
+def builds(rtl_list, path, new_line, line_number, folder, block):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(ROOT, path)) as handle:
         lines = handle.read().split('\n')
@@ -603,21 +585,16 @@ def builds(rtl_list, path, new_line, line_number, folder):
     with open(copy, 'w') as handle:
         handle.write('\n'.join(lines))
     files = [copy if f == path else os.path.join(ROOT, f) for f in rtl_list]
-    for define in ('+define+DZG_NW=32', '+define+DZG_NW=8'):
-        result = subprocess.run(['slang', '--top', 'dzg_tdec', '-q', define] + files,
+    for define in BLOCKS[block]['defines']:
+        result = subprocess.run(['slang', '--top', BLOCKS[block]['top'], '-q', define] + files,
                                 capture_output=True, text=True)
         if result.returncode != 0:
             return False
     return True
 
 
-def rtl_files():
-    files = []
-    with open(os.path.join(ROOT, 'rtl/dzg_tdec_files.f')) as handle:
-        for line in handle:
-            line = line.strip()
-            if line and not line.startswith('//') and not line.startswith('+'):
-                files.append(line)
+def rtl_files(block):
+    files = rtl_sources(ROOT, block)
     with open(os.path.join(ROOT, 'dv/macros/macros.f')) as handle:
         files += [line.strip() for line in handle if line.strip()]
     return files
@@ -625,14 +602,17 @@ def rtl_files():
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument('--block', default='tdec', choices=sorted(BLOCKS))
     parser.add_argument('--seed', default=SEED)
-    parser.add_argument('--out', default=os.path.join(ROOT, 'dv/mutants/mutants.csv'))
+    parser.add_argument('--out', help='table to write, the block\'s own by default')
     parser.add_argument('--build', default=os.path.join(ROOT, 'build/mutants/draw'))
     parser.add_argument('--list', action='store_true', help='print the candidate lines only')
     args = parser.parse_args()
+    block = BLOCKS[args.block]
+    args.out = args.out or os.path.join(ROOT, block['table'])
 
-    names = sorted(name for name in os.listdir(os.path.join(ROOT, 'rtl'))
-                   if name.endswith('.sv') and name not in EXCLUDED)
+    names = sorted(os.path.basename(path) for path in rtl_sources(ROOT, args.block)
+                   if path.endswith('.sv') and os.path.basename(path) not in block['excluded'])
     pool = {}
     for name in names:
         path = 'rtl/' + name
@@ -644,8 +624,8 @@ def main():
             print('%-9s %-28s %s' % (cand['class'], key, cand['text'].strip()))
         return 0
 
-    units_listed = listed_tests(os.path.join(ROOT, 'dv/tests/units.txt'))
-    rtl_list = rtl_files()
+    units_listed = listed_tests(os.path.join(ROOT, block['lists'][0][1]))
+    rtl_list = rtl_files(args.block)
     rows = []
     for klass in ('control', 'datapath'):
         keys = sorted(key for key, cand in pool.items() if cand['class'] == klass)
@@ -667,7 +647,7 @@ def main():
                     if new == cand['text']:
                         continue
                     folder = os.path.join(args.build, key.replace('/', '_').replace(':', '_'))
-                    if builds(rtl_list, cand['file'], new, cand['line'], folder):
+                    if builds(rtl_list, cand['file'], new, cand['line'], folder, args.block):
                         chosen = (operator, new)
                         break
                     shutil.rmtree(folder, ignore_errors=True)
@@ -677,7 +657,7 @@ def main():
                 print('no building fault on %s, next line' % key, file=sys.stderr)
                 continue
             taken += 1
-            unit, test = unit_and_test(os.path.basename(cand['file']), units_listed)
+            unit, test = unit_and_test(os.path.basename(cand['file']), units_listed, args.block)
             rows.append({'file': cand['file'], 'line': cand['line'], 'unit': unit,
                          'class': klass, 'operator': chosen[0], 'old': cand['text'].strip(),
                          'new': chosen[1].strip(), 'test': test})
@@ -688,9 +668,10 @@ def main():
     dirty = subprocess.run(['git', 'status', '--porcelain', '--', 'rtl'], cwd=ROOT,
                            capture_output=True, text=True).stdout.strip()
     with open(args.out, 'w', newline='') as handle:
-        handle.write('# mutants.csv : deliberate test bugs, each applied only to a copy of rtl/\n')
-        handle.write('# draw: python3 dv/mutants/draw.py --seed %s (shuf, %d control, %d datapath)\n'
-                     % (args.seed, PER_CLASS, PER_CLASS))
+        handle.write('# %s : deliberate test bugs, each applied only to a copy of rtl/\n'
+                     % os.path.basename(args.out))
+        handle.write('# draw: python3 dv/mutants/draw.py --block %s --seed %s (shuf, %d control, '
+                     '%d datapath)\n' % (args.block, args.seed, PER_CLASS, PER_CLASS))
         handle.write('# rtl/ of commit %s%s\n' % (commit, ', with local changes' if dirty else ''))
         writer = csv.writer(handle, lineterminator='\n')
         writer.writerow(['id', 'file', 'line', 'unit', 'class', 'operator', 'old', 'new',

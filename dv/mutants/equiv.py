@@ -182,9 +182,10 @@ def main():
     parser.add_argument('--clock', default='clk')
     parser.add_argument('--resets', nargs='+', default=['rst_n'])
     parser.add_argument('--timeout', type=int, default=1200)
+    parser.add_argument('--block', default='tdec', choices=sorted(run.BLOCKS))
     args = parser.parse_args()
 
-    _, rows = run.read_table(run.TABLE)
+    _, rows = run.read_table(os.path.join(ROOT, run.BLOCKS[args.block]['table']))
     row = next(row for row in rows if row['id'] == args.mutant)
     folder = os.path.join(os.path.abspath(args.build), row['id'])
     shutil.rmtree(folder, ignore_errors=True)

@@ -14,9 +14,9 @@ import subprocess
 import sys
 import time
 
+from blocks import BLOCKS, rtl_sources
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-TABLE = os.path.join(ROOT, 'dv/mutants/mutants.csv')
-EXTRA = os.path.join(ROOT, 'dv/mutants/extra_tests.csv')
 
 # a survivor with one of these statuses in the table is accepted
 ACCEPTED = ('waived', 'equivalent')
@@ -52,9 +52,9 @@ def write_status(path, results):
             writer.writerow(row)
 
 
-def listed(tree, name):
+def listed(tree, name, block):
     # the list that names a test, units first
-    for kind, path in (('unit', 'dv/tests/units.txt'), ('top', 'dv/tests/tests.txt')):
+    for kind, path in BLOCKS[block]['lists']:
         with open(os.path.join(tree, path)) as handle:
             for line in handle:
                 words = line.split('#', 1)[0].split()
@@ -95,17 +95,14 @@ def apply_mutant(tree, row):
     return None
 
 
-def slang_builds(tree, log):
-    files = []
-    with open(os.path.join(tree, 'rtl/dzg_tdec_files.f')) as handle:
-        files += [os.path.join(tree, line.strip()) for line in handle
-                  if line.strip() and not line.startswith(('+', '//'))]
+def slang_builds(tree, log, block):
+    files = [os.path.join(tree, path) for path in rtl_sources(tree, block)]
     with open(os.path.join(tree, 'dv/macros/macros.f')) as handle:
         files += [os.path.join(tree, line.strip()) for line in handle if line.strip()]
     ok = True
     with open(log, 'w') as out:
-        for define in ('+define+DZG_NW=32', '+define+DZG_NW=8'):
-            result = subprocess.run(['slang', '--top', 'dzg_tdec', '-q', define] + files,
+        for define in BLOCKS[block]['defines']:
+            result = subprocess.run(['slang', '--top', BLOCKS[block]['top'], '-q', define] + files,
                                     capture_output=True, text=True)
             out.write(result.stdout + result.stderr)
             ok = ok and result.returncode == 0
@@ -117,14 +114,15 @@ def slang_builds(tree, log):
 # =============================================================================
 
 def run_test(tree, test, args, timeout, clean_log=''):
-    kind, path = listed(tree, test)
+    kind, path = listed(tree, test, args.block)
     if kind is None:
         return 'no such test', '', 0.0
     command = [sys.executable, os.path.join(tree, 'dv/run_tests.py'), '--list', path,
                '--build', os.path.join(tree, 'build/run'), '--only', test, '--jobs', '1',
                '--timeout', str(int(timeout)), '--known', os.devnull, '--sim', args.sim]
     if kind == 'top':
-        command += ['--top', 'tb', '--files', args.top_files]
+        command += ['--top', 'tb', '--files', args.top_files,
+                    '--recipes', BLOCKS[args.block]['recipes']]
     start = time.time()
     try:
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True,
@@ -183,7 +181,7 @@ def run_mutant(row, args, limits, extra):
     gone = apply_mutant(tree, row)
     if gone:
         return row['id'], gone, ''
-    if not slang_builds(tree, os.path.join(folder, 'build.log')):
+    if not slang_builds(tree, os.path.join(folder, 'build.log'), args.block):
         return row['id'], 'did not build', ''
     verdict, line, seconds = run_test(tree, row['test'], args,
                                       limits.get(row['test'], args.timeout),
@@ -223,8 +221,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--sim', required=True, help='simulator command template')
     parser.add_argument('--top-files', required=True, help='file lists of the top-level tests')
-    parser.add_argument('--table', default=TABLE)
-    parser.add_argument('--extra', default=EXTRA, help='tests added for survivors')
+    parser.add_argument('--block', default='tdec', choices=sorted(BLOCKS))
+    parser.add_argument('--table', help='mutant table, the block\'s own by default')
+    parser.add_argument('--extra', help='tests added for survivors, the block\'s own by default')
     parser.add_argument('--build', default=os.path.join(ROOT, 'build/mutants'))
     parser.add_argument('--only', nargs='*', default=[])
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
@@ -234,6 +233,8 @@ def main():
     parser.add_argument('--baseline-only', action='store_true', help='run the unmutated tests only')
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
+    args.table = args.table or os.path.join(ROOT, BLOCKS[args.block]['table'])
+    args.extra = args.extra or os.path.join(ROOT, BLOCKS[args.block]['extra'])
 
     _, rows = read_table(args.table)
     if args.only:
