@@ -23,7 +23,7 @@ SYN_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/, \
                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-SYN_MACROS     := fakeram7_64x25 fakeram7_256x32 \
+SYN_MACROS     := fakeram7_64x25 fakeram7_256x32 fakeram7_64x256 \
                   fakeregfile_32x46 fakeregfile_64x64
 SYN_MACRO_LIBS := $(foreach m,$(SYN_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
 SYN_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -37,15 +37,16 @@ SYN_UNITS      := dzg_reset_sync dzg_regs dzg_ingress dzg_llrbuf \
                   dzg_iterctl dzg_qpp dzg_tail dzg_extmem dzg_xbar \
                   dzg_nii_store dzg_siso dzg_crc_loop dzg_hb_delay dzg_egress
 
-# one run: build folder, file list, kept modules
+# one run: build folder, file list, kept modules, then top, SDC and block of
+# the checker (the turbo decoder's when empty)
 SYN_RUN = rm -rf $(1) && mkdir -p $(1) && \
-          /usr/bin/time -f 'wall %e s, peak %M KiB' \
-          $(SYNTH_BIN) $(SYN_SCRIPT) $(abspath $(1)) $(2) $(SYN_SDC) $(SYN_THREADS) \
+          SYN_TOP=$(or $(4),dzg_tdec) /usr/bin/time -f 'wall %e s, peak %M KiB' \
+          $(SYNTH_BIN) $(SYN_SCRIPT) $(abspath $(1)) $(2) $(or $(5),$(SYN_SDC)) $(SYN_THREADS) \
             '$(SYN_DONT_USE)' '$(3)' $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
             > $(1)/synth.log 2>&1; \
           status=$$?; tail -n 3 $(1)/synth.log; test $$status -eq 0 && \
-          $(PYTHON) $(SYN_CHECK) $(1)/synth.log \
-            $(if $(3),$(1)/dzg_tdec_flat.v,$(1)/dzg_tdec.v)
+          $(PYTHON) $(SYN_CHECK) --block $(or $(6),tdec) $(1)/synth.log \
+            $(if $(3),$(1)/$(or $(4),dzg_tdec)_flat.v,$(1)/$(or $(4),dzg_tdec).v)
 
 .PHONY: synth synth-nw8
 
@@ -54,6 +55,17 @@ synth:
 
 synth-nw8:
 	$(call SYN_RUN,$(SYN_BUILD)/nw8,$(RTL_NW8_F),$(SYN_UNITS))
+
+# LDPC decoder at Z_MAX = 384 and at the layout size of 96
+LDPC_SYN_SDC   := syn/dzg_ldpc_synth.sdc
+
+.PHONY: ldpc-synth ldpc-synth-z96
+
+ldpc-synth:
+	$(call SYN_RUN,$(SYN_BUILD)/ldpc-z384,$(LDPC_RTL_F),,dzg_ldpc,$(LDPC_SYN_SDC),ldpc)
+
+ldpc-synth-z96:
+	$(call SYN_RUN,$(SYN_BUILD)/ldpc-z96,$(LDPC_RTL_Z96_F),,dzg_ldpc,$(LDPC_SYN_SDC),ldpc)
 
 # ---------------------------------------------------------------------------
 # Layout: NW = 8 through the OpenROAD flow, routed at both corners

@@ -4,7 +4,8 @@
 
 # Usage: gatesyn tools/synth.tcl OUT_DIR FILE_LIST SDC THREADS DONT_USE KEEP LIB..
 # KEEP lists the modules that stay apart, or is empty for a flat netlist.
-# Liberty files come in the order given, macros last.
+# Liberty files come in the order given, macros last. SYN_TOP in the
+# environment names the top module, dzg_tdec when it is not set.
 
 # =============================================================================
 # Arguments
@@ -13,6 +14,9 @@
 lassign $argv out_dir file_list sdc_file thread_count dont_use keep_modules
 set lib_files [lrange $argv 6 end]
 set top dzg_tdec
+if {[info exists ::env(SYN_TOP)] && $::env(SYN_TOP) ne ""} {
+  set top $::env(SYN_TOP)
+}
 
 # =============================================================================
 # File list
