@@ -1,0 +1,10 @@
+# =============================================================================
+# dzg_ldpc_synth.sdc : pre-placement constraints, data pins only
+# =============================================================================
+
+source [file join [file dirname [info script]] dzg_ldpc.sdc]
+
+# The synchronized reset reaches every register through one unbuffered net
+# until placement builds its tree. Recovery to the clear and set pins is cut
+# here and timed after clock tree synthesis with dzg_ldpc.sdc alone.
+set_false_path -to [all_registers -async_pins]
