@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check_synth.py : checks a gatesyn log and netlist of dzg_tdec
+# check_synth.py : checks a gatesyn log and netlist of either block
 # =============================================================================
 
 import argparse
@@ -9,12 +9,20 @@ import sys
 from collections import Counter, defaultdict
 from pathlib import Path
 
-# Memory arrays that must be built from macros, by instance path
-MACRO_UNITS = {
-    "LLR buffer": re.compile(r"^u_llrbuf\."),
-    "extrinsic memory": re.compile(r"^u_extmem\."),
-    "NII store": re.compile(r"^u_nii_store\."),
-    "alpha LIFO": re.compile(r"^g_worker\[\d+\]\.u_siso\.u_lifo\."),
+# Memory arrays that must be built from macros, by instance path, per block
+BLOCK_UNITS = {
+    "tdec": {
+        "LLR buffer": re.compile(r"^u_llrbuf\."),
+        "extrinsic memory": re.compile(r"^u_extmem\."),
+        "NII store": re.compile(r"^u_nii_store\."),
+        "alpha LIFO": re.compile(r"^g_worker\[\d+\]\.u_siso\.u_lifo\."),
+    },
+    "ldpc": {
+        "APP banks": re.compile(r"^u_appmem\."),
+        "C2V records": re.compile(r"^u_cnu\.u_rec\."),
+        "V2C FIFO": re.compile(r"^u_cnu\.u_upd\.u_fifo\."),
+        "hard-bit halves": re.compile(r"^u_egress\.u_halves\."),
+    },
 }
 MACRO_CELL = re.compile(r"^\s*(fake(?:ram7|regfile)_\d+x\d+)\s+\\?(\S+)")
 WORKER_LIFO = re.compile(r"^g_worker\[(\d+)\]\.u_siso\.u_lifo\.")
@@ -91,7 +99,7 @@ def parse_log(path):
     }
 
 
-def parse_netlist(path):
+def parse_netlist(path, units):
     macros = Counter()
     per_unit = defaultdict(Counter)
     lifo_workers = set()
@@ -106,7 +114,7 @@ def parse_netlist(path):
             if match:
                 cell, name = match.groups()
                 macros[cell] += 1
-                for unit, pattern in MACRO_UNITS.items():
+                for unit, pattern in units.items():
                     if pattern.match(name):
                         per_unit[unit][cell] += 1
                 lifo = WORKER_LIFO.match(name)
@@ -119,10 +127,11 @@ def parse_netlist(path):
     return macros, per_unit, lifo_workers, workers, wrapper_registers
 
 
-def check(log_path, netlist_path, worst_count):
+def check(log_path, netlist_path, worst_count, block):
+    units = BLOCK_UNITS[block]
     failures = []
     log = parse_log(log_path)
-    macros, per_unit, lifo_workers, workers, wrapper_registers = parse_netlist(netlist_path)
+    macros, per_unit, lifo_workers, workers, wrapper_registers = parse_netlist(netlist_path, units)
 
     print(f"cells             {log['cells']}")
     print(f"registers         {log['registers']}")
@@ -136,23 +145,23 @@ def check(log_path, netlist_path, worst_count):
     print("macros")
     for cell, count in sorted(macros.items()):
         print(f"  {cell:<20} {count}")
-    for unit in MACRO_UNITS:
+    for unit in units:
         counts = ", ".join(f"{n} {c}" for c, n in sorted(per_unit[unit].items()))
         print(f"  {unit:<20} {counts or 'none'}")
         if not per_unit[unit]:
             failures.append(f"{unit}: no macro")
 
-    # Each worker has its own LIFO
+    # Each worker of the turbo decoder has its own LIFO
     missing = sorted(workers - lifo_workers)
-    if not workers:
+    if block == "tdec" and not workers:
         failures.append("no worker instance found in the netlist")
-    elif missing:
+    elif block == "tdec" and missing:
         failures.append(f"alpha LIFO without macro in workers {missing}")
 
     # Arrays of the four units that were built from registers
     for line in log["memories"]:
         instance = line.split()[1] if len(line.split()) > 1 else ""
-        if any(p.match(instance) for p in MACRO_UNITS.values()):
+        if any(p.match(instance) for p in units.values()):
             failures.append(f"memory built from registers: {line.strip()}")
     if wrapper_registers:
         failures.append(f"{len(wrapper_registers)} register bits inside RAM wrappers, "
@@ -184,9 +193,10 @@ def main():
     parser.add_argument("log")
     parser.add_argument("netlist")
     parser.add_argument("--worst", type=int, default=10)
+    parser.add_argument("--block", choices=sorted(BLOCK_UNITS), default="tdec")
     args = parser.parse_args()
     try:
-        passed = check(args.log, args.netlist, args.worst)
+        passed = check(args.log, args.netlist, args.worst, args.block)
     except (CheckError, OSError) as error:
         print(f"FAIL: {error}")
         return 2
