@@ -264,6 +264,29 @@ package dzg_ldpc_pkg;
   } ldpc_status_t;
 
   // ===========================================================================
+  // Per-lane layouts of the record, update record and FIFO words
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [DEG_MAX-1:0]   signs;
+    logic [EDGE_W-1:0]    idx;
+    logic [C2V_MAG_W-1:0] m2;
+    logic [C2V_MAG_W-1:0] m1;
+  } ldpc_rec_lane_t;
+
+  typedef struct packed {
+    logic                 sign;
+    logic [EDGE_W-1:0]    idx;
+    logic [C2V_MAG_W-1:0] m2;
+    logic [C2V_MAG_W-1:0] m1;
+  } ldpc_upd_lane_t;
+
+  typedef struct packed {
+    logic             hard;
+    logic [V2C_W-1:0] v2c;
+  } ldpc_fifo_lane_t;
+
+  // ===========================================================================
   // Helpers
   // ===========================================================================
 

@@ -2,3 +2,4 @@ dv/macros/fakeram7_256x32.sv
 dv/macros/fakeram7_64x25.sv
 dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeram7_64x256.sv

@@ -1,0 +1,220 @@
+// =============================================================================
+// dzg_ldpc_cnu_v2c.sv : V2C, min-sum accumulation and layer records
+// =============================================================================
+
+module dzg_ldpc_cnu_v2c
+  import dzg_ldpc_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     ctrl_cnu_valid,
+    input  ldpc_edge_t               ctrl_cnu_edge,
+    input  ldpc_ctx_t                ctrl_cnu_ctx          [2],
+    input  logic       [ WORD_W-1:0] shift_cnu_data,
+    input  logic       [  REC_W-1:0] rec_v2c_rd_data,
+    output logic                     v2c_upd_push_valid_e3,
+    output ldpc_edge_t               v2c_upd_push_edge_e3,
+    output logic       [ FIFO_W-1:0] v2c_upd_push_data_e3,
+    output logic                     v2c_all_layer_valid_e4,
+    output logic       [LAYER_W-1:0] v2c_all_layer_row_e4,
+    output logic                     v2c_all_layer_spec_e4,
+    output logic                     v2c_upd_parity_bad_e4,
+    output logic       [  UPD_W-1:0] v2c_upd_rec_e4,
+    output logic       [  REC_W-1:0] v2c_rec_wr_data_e4
+);
+
+  // ===========================================================================
+  // Lane layouts
+  // ===========================================================================
+
+  localparam logic [MAG_W-1:0] MagMax = MAG_W'(V2C_MAX);
+
+  // ===========================================================================
+  // Scaled and offset magnitude
+  // ===========================================================================
+
+  localparam int ProductW = MAG_W + ALPHA_W;
+  localparam int ScaledW = ProductW - ALPHA_FRAC;
+
+  function automatic logic [C2V_MAG_W-1:0] scale(
+      input logic [MAG_W-1:0] mag, input logic [ALPHA_W-1:0] alpha, input logic [BETA_W-1:0] beta);
+    logic [ProductW-1:0] product;
+    logic [ ScaledW-1:0] scaled;
+    logic [ ScaledW-1:0] offset;
+    product = ProductW'(mag) * ProductW'(alpha) + ProductW'(1 << (ALPHA_FRAC - 1));
+    scaled  = ScaledW'(product >> ALPHA_FRAC);
+    offset  = scaled - ScaledW'(beta);
+    if (scaled <= ScaledW'(beta)) begin
+      scale = '0;
+    end else if (offset > ScaledW'(C2V_MAX)) begin
+      scale = C2V_MAG_W'(C2V_MAX);
+    end else begin
+      scale = offset[C2V_MAG_W-1:0];
+    end
+  endfunction
+
+  // ===========================================================================
+  // E2 to E3
+  // ===========================================================================
+
+  logic                     e3_valid_q;
+  ldpc_edge_t               e3_edge_q;
+  logic       [DEG_MAX-1:0] e3_onehot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e3_valid_q <= 1'b0;
+    end else begin
+      e3_valid_q <= ctrl_cnu_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctrl_cnu_valid) begin
+      e3_edge_q   <= ctrl_cnu_edge;
+      e3_onehot_q <= DEG_MAX'(1) << ctrl_cnu_edge.index;
+    end
+  end
+
+  // ===========================================================================
+  // E3 per lane
+  // ===========================================================================
+
+  logic [Z_MAX-1:0][  MAG_W-1:0] min1_q;
+  logic [Z_MAX-1:0][  MAG_W-1:0] min2_q;
+  logic [Z_MAX-1:0][ EDGE_W-1:0] idx_q;
+  logic [Z_MAX-1:0][DEG_MAX-1:0] signs_q;
+  logic [Z_MAX-1:0]              parity_q;
+
+  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_e3
+    ldpc_rec_lane_t                  rec;
+    ldpc_fifo_lane_t                 entry;
+    logic       [    APP_W-1:0] app;
+    logic                       c2v_neg;
+    logic       [C2V_MAG_W-1:0] c2v_mag;
+    logic       [    V2C_W-1:0] v2c;
+    logic       [    MAG_W-1:0] v2c_negated;
+    logic       [    MAG_W-1:0] mag;
+    logic       [    MAG_W-1:0] min1;
+    logic       [    MAG_W-1:0] min2;
+    logic       [   EDGE_W-1:0] idx;
+    logic       [  DEG_MAX-1:0] signs_kept;
+
+    assign rec = rec_v2c_rd_data[lane*REC_LANE_W+:REC_LANE_W];
+    assign app = shift_cnu_data[lane*APP_W+:APP_W];
+
+    // old C2V, its sign the XOR of the other edges' signs
+    assign c2v_neg = !e3_edge_q.first_iter && (^(rec.signs & ~e3_onehot_q));
+    assign c2v_mag = e3_edge_q.first_iter ? '0 : ((rec.idx == e3_edge_q.index) ? rec.m2 : rec.m1);
+
+    dzg_ldpc_cnu_add u_v2c (
+        .add_value(app),
+        .add_minus(!c2v_neg),
+        .add_mag  (c2v_mag),
+        .add_sum  (v2c)
+    );
+
+    assign v2c_negated = -v2c[MAG_W-1:0];
+    assign mag         = v2c[V2C_W-1] ? v2c_negated : v2c[MAG_W-1:0];
+
+    // two smallest magnitudes, a tie moves min1 into min2
+    always_comb begin
+      if (e3_edge_q.first) begin
+        min1 = mag;
+        min2 = MagMax;
+        idx  = e3_edge_q.index;
+      end else if (mag < min1_q[lane]) begin
+        min1 = mag;
+        min2 = min1_q[lane];
+        idx  = e3_edge_q.index;
+      end else if (mag < min2_q[lane]) begin
+        min1 = min1_q[lane];
+        min2 = mag;
+        idx  = idx_q[lane];
+      end else begin
+        min1 = min1_q[lane];
+        min2 = min2_q[lane];
+        idx  = idx_q[lane];
+      end
+    end
+
+    assign signs_kept = e3_edge_q.first ? '0 : (signs_q[lane] & ~e3_onehot_q);
+
+    always_ff @(posedge clk) begin
+      if (e3_valid_q) begin
+        min1_q[lane]   <= min1;
+        min2_q[lane]   <= min2;
+        idx_q[lane]    <= idx;
+        signs_q[lane]  <= signs_kept | (e3_onehot_q & {DEG_MAX{v2c[V2C_W-1]}});
+        parity_q[lane] <= (!e3_edge_q.first && parity_q[lane]) ^ app[APP_W-1];
+      end
+    end
+
+    assign entry.hard = app[APP_W-1];
+    assign entry.v2c = v2c;
+    assign v2c_upd_push_data_e3[lane*FIFO_LANE_W+:FIFO_LANE_W] = entry;
+  end
+
+  assign v2c_upd_push_valid_e3 = e3_valid_q;
+  assign v2c_upd_push_edge_e3  = e3_edge_q;
+
+  // ===========================================================================
+  // E3 to E4
+  // ===========================================================================
+
+  logic               e4_valid_q;
+  logic               e4_bank_q;
+  logic [LAYER_W-1:0] e4_row_q;
+  logic               e4_spec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e4_valid_q <= 1'b0;
+    end else begin
+      e4_valid_q <= e3_valid_q && e3_edge_q.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e3_valid_q && e3_edge_q.last) begin
+      e4_bank_q <= e3_edge_q.bank;
+      e4_row_q  <= e3_edge_q.layer;
+      e4_spec_q <= e3_edge_q.spec;
+    end
+  end
+
+  // ===========================================================================
+  // E4 records
+  // ===========================================================================
+
+  ldpc_ctx_t             e4_ctx;
+  logic      [Z_MAX-1:0] e4_parity_live;
+
+  assign e4_ctx = ctrl_cnu_ctx[e4_bank_q];
+
+  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_e4
+    ldpc_rec_lane_t rec;
+    ldpc_upd_lane_t upd;
+
+    assign rec.m1 = scale(min1_q[lane], e4_ctx.alpha, e4_ctx.beta);
+    assign rec.m2 = scale(min2_q[lane], e4_ctx.alpha, e4_ctx.beta);
+    assign rec.idx = idx_q[lane];
+    assign rec.signs = signs_q[lane];
+
+    assign upd.m1 = rec.m1;
+    assign upd.m2 = rec.m2;
+    assign upd.idx = rec.idx;
+    assign upd.sign = ^signs_q[lane];
+
+    assign v2c_rec_wr_data_e4[lane*REC_LANE_W+:REC_LANE_W] = rec;
+    assign v2c_upd_rec_e4[lane*UPD_LANE_W+:UPD_LANE_W] = upd;
+
+    assign e4_parity_live[lane] = parity_q[lane] && (Z_W'(lane) < e4_ctx.z);
+  end
+
+  assign v2c_all_layer_valid_e4 = e4_valid_q;
+  assign v2c_all_layer_row_e4   = e4_row_q;
+  assign v2c_all_layer_spec_e4  = e4_spec_q;
+  assign v2c_upd_parity_bad_e4  = |e4_parity_live;
+
+endmodule
