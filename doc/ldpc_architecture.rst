@@ -87,7 +87,8 @@ not know that order.
 ---------------------
 
 A column stored in rotation r holds the natural bit (i + r) mod Z in lane i.
-Columns are loaded in rotation 0. An edge of shift P reads its column through
+Columns are loaded in rotation 0, and ctrl clears the bank's rotation
+registers when a job starts in it. An edge of shift P reads its column through
 the shifter by delta = (P - r) mod Z, formed by one subtract and a conditional
 add of Z, so that lane i of the rotated word belongs to check i of the layer.
 The update writes the column back in rotation P, so the write path has no
@@ -155,8 +156,14 @@ lane below Z and no write changed a hard decision. cnu reports one layer event
 per layer with its last write, and ctrl ANDs the M events of an iteration
 into its verdict, per bank.
 
-In syndrome mode the first layer of iteration i + 1 is issued before the
-verdict of iteration i is known, marked speculative. Its writes, APP and C2V,
+In syndrome mode the first layer of iteration i + 1 may be issued before the
+verdict of iteration i is known. ctrl decides at E0 of the layer's first edge:
+if the verdict is not known in that cycle, the whole layer is issued with the
+speculative mark, whatever verdict arrives while its later edges issue, and
+the layer's last edge is then the job's last edge on stop. If the verdict is
+known first, the layer is issued normally on continue and skipped on stop,
+and no verdict is sent to cnu. cnu latches the verdict when it comes, which
+can be before the speculative record is formed. Its writes, APP and C2V,
 wait in cnu for the verdict. On stop they are dropped: the pending bits are
 cleared, the rotation registers and the C2V record keep their values, so the
 hard bits are those of the iteration that passed. Layer 1 of iteration i + 1

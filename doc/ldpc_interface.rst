@@ -425,7 +425,14 @@ reset with the block.
 * If the input was inside a job (after its header, before its ``tlast``), the
   block discards the input beats after the soft reset ends through the next
   ``tlast``. That job produces no output.
-* If the output was inside a job (a hard-bit beat sent, the status beat not),
-  a beat that is valid stays valid until it is accepted, and the packet is
-  then closed by a status beat with aborted = 1 and err = 11, with the tag, Z
-  and F fields of the job and iterations 0. That job counts in JOBS_ABORTED.
+* A beat that is valid on the output when the soft reset takes effect stays
+  valid until it is accepted, whatever it is. If it is a status beat, its job
+  is complete and counts as sent, not aborted. If it is a hard-bit beat, or a
+  hard-bit beat of the job was already sent, the packet is then closed by a
+  status beat with aborted = 1 and err = 11, with the tag, Z and F fields of
+  the job and iterations 0, crc_checked, crc_pass and converged 0. That job
+  counts in JOBS_ABORTED.
+
+The soft reset takes effect at most three cycles after the write response of
+the CTRL write. A testbench must accept either outcome for a beat that is
+presented or accepted in those cycles.
