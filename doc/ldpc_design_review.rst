@@ -3,8 +3,11 @@ Dziggetai-TDEC LDPC decoder review
 ======================================
 
 The plan of the LDPC decoder was reviewed before design work by reviewers who
-had no part in it and worked concrete cases through it. Each finding below was
-shown with a failing case, and the plan was changed as stated. The last column
+had no part in it and worked concrete cases through it (findings L1 to L8).
+The detailed microarchitecture of the architecture document, with its stage
+table and timing rules, was reviewed the same way by a reviewer with no part
+in it (findings R1 to R4). Each finding below was shown with a failing case,
+and the design was changed as stated. The last column
 names the test, assertion or run that covers the case. A test named there
 that does not pass, or does not exist yet, is listed among the known issues
 of the README.
@@ -97,3 +100,46 @@ The following table lists the findings.
      - No change. The requirements allow a reduced size and set no cap. The
        README states the layout's cell count and size.
      - layout run at Z_MAX = 96
+   * - R1
+     - Base graph 1, Z = 384, M = 46, syndrome mode, a codeword that passes
+       in iteration 2. Layer 45 (four edges) ends in cycle t, its writes land
+       in t + 6 to t + 9 and the verdict follows. The speculative layer 0 has
+       issued about 8 of its 19 edges by then. Stopping the issue leaves 8
+       pending bits and 8 V2C entries with no record, so the job never ends.
+     - serious
+     - ctrl decides at E0 of the layer's first edge. A layer whose first edge
+       issues before the verdict is issued whole with the speculative mark,
+       and on stop its last edge is the job's last. A verdict known before
+       the first edge skips the layer on stop and sends no verdict to cnu.
+       cnu latches the verdict whenever it comes.
+     - ctrl unit test ``ctrl_stop``, cnu unit tests, top-level test
+       ``stop_random``
+   * - R2
+     - Soft reset with ``m_axis_tready`` low while a status beat, a first
+       hard-bit beat, or the status beat of a rejected job is valid. The
+       rule "jobs whose output has not started are dropped" conflicts with
+       the rule that a valid beat stays valid until accepted.
+     - medium
+     - A beat valid when the soft reset takes effect is always completed. A
+       status beat completes its job normally. A hard-bit beat is followed by
+       an aborted status beat. The specification states the window in which
+       either outcome is accepted.
+     - test ``soft_reset_output``
+   * - R3
+     - Three jobs back to back, so bank 0 is reused. Column 0 was left in
+       rotation 80 by the first job. The third job loads it in rotation 0 but
+       reads it with delta = P - 80, so every lane is 80 places off.
+     - medium
+     - ctrl clears the bank's rotation registers when it accepts a good
+       descriptor for that bank, before the job's first issue.
+     - every top-level test with more than two decoded jobs, ctrl unit tests
+   * - R4
+     - Output stalled with one decoded job waiting in a hard-bit half: ingress
+       is idle, ctrl holds no job and egress has not started the packet, so
+       a busy bit formed from their flags reads 0. A soft reset that drops
+       queued jobs has no count for JOBS_ABORTED.
+     - minor
+     - regs keeps the number of jobs between header and status beat. busy is
+       that number not zero, and a soft reset adds the jobs it drops to
+       JOBS_ABORTED.
+     - test ``regs_access`` and the soft-reset tests
