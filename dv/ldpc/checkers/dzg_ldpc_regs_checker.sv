@@ -1,0 +1,264 @@
+// =============================================================================
+// dzg_ldpc_regs_checker.sv : AXI4-Lite slave, counter and error status checks
+// =============================================================================
+
+module dzg_ldpc_regs_checker
+  import dzg_ldpc_pkg::*;
+(
+    input logic         clk,
+    input logic         hard_rst_n,
+    input logic         s_axil_awvalid,
+    input logic         s_axil_awready,
+    input logic         s_axil_wvalid,
+    input logic         s_axil_wready,
+    input logic         s_axil_bvalid,
+    input logic         s_axil_bready,
+    input logic [  1:0] s_axil_bresp,
+    input logic         s_axil_arvalid,
+    input logic         s_axil_arready,
+    input logic [ 11:0] s_axil_araddr,
+    input logic         s_axil_rvalid,
+    input logic         s_axil_rready,
+    input logic [ 31:0] s_axil_rdata,
+    input logic [  1:0] s_axil_rresp,
+    input logic         regs_all_soft_reset,
+    input logic         ingress_regs_hdr_accepted,
+    input logic         egress_regs_status_valid,
+    input ldpc_status_t egress_regs_status,
+    input logic         aw_held_q,
+    input logic         w_held_q,
+    input logic         write_commit,
+    input logic         write_err_status,
+    input logic         clear_counters,
+    input logic         datapath_alive_q,
+    input logic [  7:0] flight_q,
+    input logic [  7:0] dropped_q,
+    input logic [ 11:0] err_status_q,
+    input logic [ 31:0] jobs_in_q,
+    input logic [ 31:0] jobs_out_q,
+    input logic [ 31:0] jobs_err_q,
+    input logic [ 31:0] jobs_aborted_q,
+    input logic [ 31:0] iterations_q,
+    input logic [ 31:0] not_converged_q,
+    input logic [ 31:0] crc_fails_q
+);
+
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam int         LastIndex  = 12;
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // Sampled at the falling edge, which sees the values of the next rising edge.
+  // A flop whose reset is already low at time zero gets no reset edge in
+  // simulation and is cleared only at the first rising edge.
+  a_no_ready_in_reset :
+  assert property (@(negedge clk) !hard_rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid)
+  else $error("regs: AXI4-Lite ready or valid high during reset");
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  a_bvalid_held :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else $error("regs: write response dropped or changed before acceptance");
+
+  a_rvalid_held :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp))
+  else $error("regs: read response dropped or changed before acceptance");
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      s_axil_bvalid |-> !s_axil_awready && !s_axil_wready)
+  else $error("regs: write accepted while a response is pending");
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) s_axil_rvalid |-> !s_axil_arready)
+  else $error("regs: read accepted while a response is pending");
+
+  a_response_after_write :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      aw_held_q && w_held_q |=> s_axil_bvalid && !aw_held_q && !w_held_q)
+  else $error("regs: write with address and data gave no response");
+
+  a_bresp_legal :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) s_axil_bvalid |-> !s_axil_bresp[0])
+  else $error("regs: write response other than OKAY or SLVERR");
+
+  a_rresp_legal :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) s_axil_rvalid |-> !s_axil_rresp[0])
+  else $error("regs: read response other than OKAY or SLVERR");
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  logic        read_fire;
+  logic        read_unmapped;
+  logic        read_fixed;
+  logic [31:0] read_fixed_value;
+  logic        fixed_check_q;
+  logic        unmapped_check_q;
+  logic [31:0] fixed_value_q;
+
+  assign read_fire     = s_axil_arvalid && s_axil_arready;
+  assign read_unmapped = int'(s_axil_araddr[11:2]) > LastIndex;
+  assign read_fixed    = s_axil_araddr[11:2] <= 10'd2;
+
+  always_comb begin
+    case (s_axil_araddr[3:2])
+      2'd0:    read_fixed_value = 32'h445A_4C44;
+      2'd1:    read_fixed_value = 32'h0000_0001;
+      default: read_fixed_value = 32'(Z_MAX);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    fixed_check_q    <= read_fire && read_fixed;
+    unmapped_check_q <= read_fire && read_unmapped;
+    fixed_value_q    <= read_fixed_value;
+  end
+
+  a_unmapped_read :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      unmapped_check_q |-> (s_axil_rresp == RespSlverr) && (s_axil_rdata == '0))
+  else $error("regs: unmapped read answered %b with %h", s_axil_rresp, s_axil_rdata);
+
+  a_fixed_read :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      fixed_check_q |-> s_axil_rdata == fixed_value_q)
+  else $error("regs: ID, VERSION or CONFIG read %h", s_axil_rdata);
+
+  // ===========================================================================
+  // Error status
+  // ===========================================================================
+
+  logic [11:0] err_event;
+
+  always_comb begin
+    err_event = '0;
+    if (egress_regs_status_valid && egress_regs_status.err != ERR_NONE &&
+        int'(egress_regs_status.err) < 12) begin
+      err_event[egress_regs_status.err] = 1'b1;
+    end
+  end
+
+  a_err_bit0_zero :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) !err_status_q[0])
+  else $error("regs: ERR_STATUS bit 0 set");
+
+  a_err_set :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      egress_regs_status_valid |=> (err_status_q & $past(err_event)) == $past(err_event))
+  else $error("regs: ERR_STATUS missed the error code of a status beat");
+
+  a_err_kept :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      !write_err_status |=> (err_status_q & $past(err_status_q)) == $past(err_status_q))
+  else $error("regs: ERR_STATUS bit cleared without a write");
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  a_clear_wins :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      clear_counters |=>
+      (jobs_in_q == '0) && (jobs_out_q == '0) && (jobs_err_q == '0) && (jobs_aborted_q == '0) &&
+      (iterations_q == '0) && (not_converged_q == '0) && (crc_fails_q == '0))
+  else $error("regs: counters not cleared in the cycle after clear_counters");
+
+  a_jobs_in_step :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      !clear_counters |=> jobs_in_q == $past(jobs_in_q) + 32'($past(ingress_regs_hdr_accepted)))
+  else $error("regs: JOBS_IN did not follow the accepted headers");
+
+  a_jobs_out_step :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      !clear_counters |=> jobs_out_q == $past(jobs_out_q) + 32'($past(egress_regs_status_valid)))
+  else $error("regs: JOBS_OUT did not follow the status beats");
+
+  a_iterations_step :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      !clear_counters && egress_regs_status_valid |=>
+      iterations_q == $past(iterations_q) + 32'($past(egress_regs_status.iterations)))
+  else $error("regs: ITERATIONS did not add the iterations field");
+
+  // Lost jobs are counted only in the cycle after the datapath was in reset
+  a_drop_in_reset :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      dropped_q != '0 |-> !$past(datapath_alive_q))
+  else $error("regs: jobs counted as dropped outside a soft reset");
+
+  a_flight_no_wrap :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) flight_q != 8'hFF)
+  else $error("regs: count of jobs in the block at its limit");
+
+  // ===========================================================================
+  // Soft reset
+  // ===========================================================================
+
+  a_no_header_in_reset :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      !datapath_alive_q |-> !ingress_regs_hdr_accepted)
+  else $error("regs: header accepted while the datapath is in reset");
+
+  c_write_read_same_cycle :
+  cover property (@(posedge clk) disable iff (!hard_rst_n)
+      s_axil_awvalid && s_axil_awready && s_axil_arvalid && s_axil_arready);
+
+  c_data_before_address :
+  cover property (@(posedge clk) disable iff (!hard_rst_n) w_held_q && !aw_held_q);
+
+  c_soft_reset :
+  cover property (@(posedge clk) disable iff (!hard_rst_n) regs_all_soft_reset);
+
+  c_commit :
+  cover property (@(posedge clk) disable iff (!hard_rst_n) write_commit && s_axil_wvalid);
+
+endmodule
+
+bind dzg_ldpc_regs dzg_ldpc_regs_checker u_regs_checker (
+    .clk                      (clk),
+    .hard_rst_n               (hard_rst_n),
+    .s_axil_awvalid           (s_axil_awvalid),
+    .s_axil_awready           (s_axil_awready),
+    .s_axil_wvalid            (s_axil_wvalid),
+    .s_axil_wready            (s_axil_wready),
+    .s_axil_bvalid            (s_axil_bvalid),
+    .s_axil_bready            (s_axil_bready),
+    .s_axil_bresp             (s_axil_bresp),
+    .s_axil_arvalid           (s_axil_arvalid),
+    .s_axil_arready           (s_axil_arready),
+    .s_axil_araddr            (s_axil_araddr),
+    .s_axil_rvalid            (s_axil_rvalid),
+    .s_axil_rready            (s_axil_rready),
+    .s_axil_rdata             (s_axil_rdata),
+    .s_axil_rresp             (s_axil_rresp),
+    .regs_all_soft_reset      (regs_all_soft_reset),
+    .ingress_regs_hdr_accepted(ingress_regs_hdr_accepted),
+    .egress_regs_status_valid (egress_regs_status_valid),
+    .egress_regs_status       (egress_regs_status),
+    .aw_held_q                (aw_held_q),
+    .w_held_q                 (w_held_q),
+    .write_commit             (write_commit),
+    .write_err_status         (write_err_status),
+    .clear_counters           (clear_counters),
+    .datapath_alive_q         (datapath_alive_q),
+    .flight_q                 (flight_q),
+    .dropped_q                (dropped_q),
+    .err_status_q             (err_status_q),
+    .jobs_in_q                (jobs_in_q),
+    .jobs_out_q               (jobs_out_q),
+    .jobs_err_q               (jobs_err_q),
+    .jobs_aborted_q           (jobs_aborted_q),
+    .iterations_q             (iterations_q),
+    .not_converged_q          (not_converged_q),
+    .crc_fails_q              (crc_fails_q)
+);
