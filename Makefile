@@ -196,12 +196,12 @@ ldpc-test-units:
 
 ldpc-test-top:
 	$(PYTHON) dv/run_tests.py --list dv/tests/ldpc_tests.txt --build $(BUILD)/ldpc-top \
-	  --top tb --files $(LDPC_TOP_FILES) --recipes dv/tests/ldpc_recipes.py --skip ldpc_sweep \
+	  --top tb --files $(LDPC_TOP_FILES) --recipes dv/tests/ldpc_recipes.py --nw 384 --skip ldpc_sweep \
 	  --random '$(call SIM_RANDOM,{seed},dzg_ldpc)' $(LDPC_RUN_ARGS)
 
 ldpc-sweep:
 	$(PYTHON) dv/run_tests.py --list dv/tests/ldpc_tests.txt --build $(BUILD)/ldpc-top \
-	  --top tb --files $(LDPC_TOP_FILES) --recipes dv/tests/ldpc_recipes.py --only ldpc_sweep \
+	  --top tb --files $(LDPC_TOP_FILES) --recipes dv/tests/ldpc_recipes.py --nw 384 --only ldpc_sweep \
 	  --known $(LDPC_KNOWN) --jobs 1 --timeout 7200 --sim '$(SIM_TEMPLATE)'
 
 ldpc-elab:

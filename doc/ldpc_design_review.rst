@@ -35,7 +35,7 @@ The following table lists the findings.
      - serious
      - The rotation register takes P when the write is done, and P travels
        with the edge. A dropped write leaves it unchanged.
-     - test ``stop_random`` (stops at iteration 2 or later on both graphs,
+     - test ``early_stop`` (stops at iteration 2 or later on both graphs,
        hard bits checked)
    * - L2
      - The same job. The speculative layer sets 19 scoreboard bits whose
@@ -44,7 +44,7 @@ The following table lists the findings.
      - serious
      - A dropped write clears its bit as a write does. One scoreboard per
        bank. A job ends only when its bank has no pending bit.
-     - test ``stop_random`` (each stop followed at once by another job),
+     - test ``early_stop`` (each stop followed at once by another job),
        scoreboard-empty assertion in ``dzg_ldpc_ctrl_checker``
    * - L3
      - Base graph 1, Z = 384, M = 46, alpha 12 and beta 1, followed directly
@@ -63,7 +63,7 @@ The following table lists the findings.
      - medium
      - The status bit is named converged and defined as the stop test on
        the job's last iteration. The CRC verdict is the check of the data.
-     - test ``stop_first`` (a codeword with zero punctured bits converges in
+     - test ``early_stop`` (a codeword with zero punctured bits converges in
        iteration 1, a one-iteration job is not converged while its CRC
        passes), model self-checks
    * - L5
@@ -113,7 +113,7 @@ The following table lists the findings.
        the first edge skips the layer on stop and sends no verdict to cnu.
        cnu latches the verdict whenever it comes.
      - ctrl unit test ``ctrl_stop``, cnu unit tests, top-level test
-       ``stop_random``
+       ``early_stop``
    * - R2
      - Soft reset with ``m_axis_tready`` low while a status beat, a first
        hard-bit beat, or the status beat of a rejected job is valid. The

@@ -65,9 +65,15 @@ module dzg_ldpc_ingress_checker
   // Input stream
   // ===========================================================================
 
+  // Flops that start in reset without an edge on it keep their start value
+  // until the first clock edge, so the first edge is not checked.
+  logic clocked;
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   // ready_age_q is cleared by the reset itself, so this also holds in reset
   a_ready_after_reset :
-  assert property (@(posedge clk) s_axis_tready |-> (ready_age_q == 2'd2));
+  assert property (@(posedge clk) clocked && s_axis_tready |-> (ready_age_q == 2'd2));
 
   a_ready_known :
   assert property (@(posedge clk) disable iff (!stream_on) !$isunknown(s_axis_tready));

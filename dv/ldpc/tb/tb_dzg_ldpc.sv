@@ -1,0 +1,988 @@
+// =============================================================================
+// tb_dzg_ldpc.sv : top-level testbench of the LDPC decoder
+// =============================================================================
+
+// verilator lint_off DECLFILENAME
+module tb;
+  // verilator lint_on DECLFILENAME
+
+  import dzg_ldpc_tb_pkg::*;
+
+  // ===========================================================================
+  // Clock and reset
+  // ===========================================================================
+
+  localparam int RESET_CYCLES = 8;
+  localparam int DRAIN_CYCLES = 200;
+  localparam int ERROR_LIMIT  = 20;
+
+  logic aclk;
+  // verilator lint_off SYNCASYNCNET
+  logic aresetn;
+  // verilator lint_on SYNCASYNCNET
+
+  initial begin
+    aclk    = 1'b0;
+    aresetn = 1'b1;
+  end
+
+  // 384 MHz
+  always #1302ps aclk = ~aclk;
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+
+  logic         s_axis_tvalid;
+  logic         s_axis_tready;
+  logic [127:0] s_axis_tdata;
+  logic         s_axis_tlast;
+
+  logic         m_axis_tvalid;
+  logic         m_axis_tready;
+  logic [63:0]  m_axis_tdata;
+  logic         m_axis_tlast;
+  logic         m_axis_tuser;
+
+  logic         s_axil_awvalid;
+  logic         s_axil_awready;
+  logic [11:0]  s_axil_awaddr;
+  logic [2:0]   s_axil_awprot;
+  logic         s_axil_wvalid;
+  logic         s_axil_wready;
+  logic [31:0]  s_axil_wdata;
+  logic [3:0]   s_axil_wstrb;
+  logic         s_axil_bvalid;
+  logic         s_axil_bready;
+  logic [1:0]   s_axil_bresp;
+  logic         s_axil_arvalid;
+  logic         s_axil_arready;
+  logic [11:0]  s_axil_araddr;
+  logic [2:0]   s_axil_arprot;
+  logic         s_axil_rvalid;
+  logic         s_axil_rready;
+  logic [31:0]  s_axil_rdata;
+  logic [1:0]   s_axil_rresp;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  dzg_ldpc u_dut (
+    .aclk           (aclk),
+    .aresetn        (aresetn),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tdata   (s_axis_tdata),
+    .s_axis_tlast   (s_axis_tlast),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .m_axis_tdata   (m_axis_tdata),
+    .m_axis_tlast   (m_axis_tlast),
+    .m_axis_tuser   (m_axis_tuser),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_awaddr  (s_axil_awaddr),
+    .s_axil_awprot  (s_axil_awprot),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_wdata   (s_axil_wdata),
+    .s_axil_wstrb   (s_axil_wstrb),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_araddr  (s_axil_araddr),
+    .s_axil_arprot  (s_axil_arprot),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp)
+  );
+
+  // ===========================================================================
+  // Bus-functional models and scoreboard
+  // ===========================================================================
+
+  dzg_axis_source #(
+    .DATA_W (128)
+  ) u_source (
+    .aclk          (aclk),
+    .aresetn       (aresetn),
+    .m_axis_tvalid (s_axis_tvalid),
+    .m_axis_tready (s_axis_tready),
+    .m_axis_tdata  (s_axis_tdata),
+    .m_axis_tlast  (s_axis_tlast)
+  );
+
+  dzg_axis_sink u_sink (
+    .aclk          (aclk),
+    .aresetn       (aresetn),
+    .s_axis_tvalid (m_axis_tvalid),
+    .s_axis_tready (m_axis_tready)
+  );
+
+  dzg_axil_master u_axil (
+    .aclk           (aclk),
+    .aresetn        (aresetn),
+    .m_axil_awvalid (s_axil_awvalid),
+    .m_axil_awready (s_axil_awready),
+    .m_axil_awaddr  (s_axil_awaddr),
+    .m_axil_awprot  (s_axil_awprot),
+    .m_axil_wvalid  (s_axil_wvalid),
+    .m_axil_wready  (s_axil_wready),
+    .m_axil_wdata   (s_axil_wdata),
+    .m_axil_wstrb   (s_axil_wstrb),
+    .m_axil_bvalid  (s_axil_bvalid),
+    .m_axil_bready  (s_axil_bready),
+    .m_axil_bresp   (s_axil_bresp),
+    .m_axil_arvalid (s_axil_arvalid),
+    .m_axil_arready (s_axil_arready),
+    .m_axil_araddr  (s_axil_araddr),
+    .m_axil_arprot  (s_axil_arprot),
+    .m_axil_rvalid  (s_axil_rvalid),
+    .m_axil_rready  (s_axil_rready),
+    .m_axil_rdata   (s_axil_rdata),
+    .m_axil_rresp   (s_axil_rresp)
+  );
+
+  dzg_ldpc_scoreboard u_scoreboard (
+    .aclk          (aclk),
+    .aresetn       (aresetn),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tuser  (m_axis_tuser)
+  );
+
+  // ===========================================================================
+  // Port checkers
+  // ===========================================================================
+
+  bind dzg_ldpc dzg_axis_checker #(
+    .NAME          ("s_axis"),
+    .DATA_W        (128),
+    .HAS_USER      (1'b0),
+    .DUT_IS_MASTER (1'b0)
+  ) u_s_axis_checker (
+    .aclk    (aclk),
+    .aresetn (aresetn),
+    .tvalid  (s_axis_tvalid),
+    .tready  (s_axis_tready),
+    .tdata   (s_axis_tdata),
+    .tlast   (s_axis_tlast),
+    .tuser   (1'b0)
+  );
+
+  bind dzg_ldpc dzg_axis_checker #(
+    .NAME          ("m_axis"),
+    .DATA_W        (64),
+    .HAS_USER      (1'b1),
+    .DUT_IS_MASTER (1'b1)
+  ) u_m_axis_checker (
+    .aclk    (aclk),
+    .aresetn (aresetn),
+    .tvalid  (m_axis_tvalid),
+    .tready  (m_axis_tready),
+    .tdata   (m_axis_tdata),
+    .tlast   (m_axis_tlast),
+    .tuser   (m_axis_tuser)
+  );
+
+  bind dzg_ldpc dzg_axil_checker u_axil_checker (
+    .aclk    (aclk),
+    .aresetn (aresetn),
+    .awvalid (s_axil_awvalid),
+    .awready (s_axil_awready),
+    .awaddr  (s_axil_awaddr),
+    .wvalid  (s_axil_wvalid),
+    .wready  (s_axil_wready),
+    .wdata   (s_axil_wdata),
+    .wstrb   (s_axil_wstrb),
+    .bvalid  (s_axil_bvalid),
+    .bready  (s_axil_bready),
+    .bresp   (s_axil_bresp),
+    .arvalid (s_axil_arvalid),
+    .arready (s_axil_arready),
+    .araddr  (s_axil_araddr),
+    .rvalid  (s_axil_rvalid),
+    .rready  (s_axil_rready),
+    .rdata   (s_axil_rdata),
+    .rresp   (s_axil_rresp)
+  );
+
+  // ===========================================================================
+  // Test settings
+  // ===========================================================================
+
+  string       test_name       = "unnamed";
+  string       vector_dir      = ".";
+  string       reset_plan      = "";
+  int unsigned gap_percent     = 0;
+  int unsigned ready_percent   = 100;
+  longint      watchdog_cycles = 100_000;
+  bit          regs_required   = 1'b0;
+  int unsigned z_max           = 384;
+  int unsigned interval_limit  = 0;
+  int unsigned interval_warmup = 2;
+  int unsigned rate_min        = 0;
+  int unsigned soft_hold       = 40;
+  int unsigned hard_low        = 6;
+
+  int unsigned register_checks = 0;
+  int unsigned input_jobs      = 0;
+  int unsigned job_z[$];
+  bit          test_over       = 1'b0;
+  bit          in_soft_reset   = 1'b0;
+  int unsigned hard_resets     = 0;
+  int unsigned soft_resets     = 0;
+  longint      cycle;
+  longint      last_progress;
+  longint      decode_cycles;
+
+  initial begin
+    cycle         = 0;
+    last_progress = 0;
+    decode_cycles = 0;
+  end
+
+  always @(posedge aclk) begin
+    cycle <= cycle + 1;
+    if ((s_axis_tvalid && s_axis_tready) || (m_axis_tvalid && m_axis_tready)) last_progress <= cycle;
+  end
+
+  function automatic void read_settings();
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("VECDIR=%s", vector_dir));
+    void'($value$plusargs("GAP=%d", gap_percent));
+    void'($value$plusargs("READY=%d", ready_percent));
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    void'($value$plusargs("ZMAX=%d", z_max));
+    void'($value$plusargs("INTERVAL_MAX=%d", interval_limit));
+    void'($value$plusargs("INTERVAL_WARMUP=%d", interval_warmup));
+    void'($value$plusargs("RATE_MIN=%d", rate_min));
+    void'($value$plusargs("RESET=%s", reset_plan));
+    void'($value$plusargs("SOFT_HOLD=%d", soft_hold));
+    void'($value$plusargs("RESET_LOW=%d", hard_low));
+    regs_required = $test$plusargs("REGS");
+    if (gap_percent > 99) gap_percent = 99;
+    if (ready_percent < 1) ready_percent = 1;
+    if (ready_percent > 100) ready_percent = 100;
+    $display("TB test %s vectors %s gap %0d%% ready %0d%% watchdog %0d Z_MAX %0d", test_name, vector_dir,
+             gap_percent, ready_percent, watchdog_cycles, z_max);
+  endfunction
+
+  // ===========================================================================
+  // Verdict
+  // ===========================================================================
+
+  task automatic finish_test(input string failure);
+    if (test_over) return;
+    test_over = 1'b1;
+    if ((failure == "") && (dzg_tb_pkg::error_count != 0)) failure = dzg_tb_pkg::first_error;
+    if (failure == "") begin
+      $display("TEST %s PASS", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s FAIL: %s", test_name, failure);
+      $fatal(1, "test %s failed", test_name);
+    end
+  endtask
+
+  always @(posedge aclk) begin
+    if (!test_over && (cycle - last_progress > watchdog_cycles)) begin
+      finish_test($sformatf("watchdog: no beat for %0d cycles at cycle %0d, %0d of %0d output beats, job %0d",
+                            watchdog_cycles, cycle, u_scoreboard.received, u_scoreboard.expected_total,
+                            u_scoreboard.current_job));
+    end
+    if (!test_over && (dzg_tb_pkg::error_count >= ERROR_LIMIT)) begin
+      finish_test($sformatf("%0d errors, first: %s", dzg_tb_pkg::error_count, dzg_tb_pkg::first_error));
+    end
+  end
+
+  // ===========================================================================
+  // Vector files
+  // ===========================================================================
+
+  function automatic string load_input(input string path);
+    int           fd;
+    string        line;
+    logic [127:0] data;
+    logic         last;
+    bit           header;
+    int           count;
+    fd = $fopen(path, "r");
+    if (fd == 0) return {"cannot open ", path};
+    count  = 0;
+    header = 1'b1;
+    while ($fgets(line, fd) != 0) begin
+      if ((line.len() < 3) || (line[0] == "#")) continue;
+      if ($sscanf(line, "%h %d", data, last) != 2) begin
+        $fclose(fd);
+        return $sformatf("%s: bad line %0d", path, count + 1);
+      end
+      u_source.push(last, data);
+      if (header) job_z.push_back(int'(data[31:16]));
+      header = last;
+      count++;
+      if (last) input_jobs++;
+    end
+    $fclose(fd);
+    if (!header) return {path, ": last job has no tlast"};
+    $display("TB %0d input beats (%0d jobs) from %s", count, input_jobs, path);
+    return "";
+  endfunction
+
+  function automatic string load_expected(input string path);
+    int          fd;
+    string       line;
+    logic [63:0] data;
+    logic        user;
+    logic        last;
+    int          count;
+    fd = $fopen(path, "r");
+    if (fd == 0) return {"cannot open ", path};
+    count = 0;
+    while ($fgets(line, fd) != 0) begin
+      if ((line.len() < 3) || (line[0] == "#")) continue;
+      if ($sscanf(line, "%h %d %d", data, user, last) != 3) begin
+        $fclose(fd);
+        return $sformatf("%s: bad line %0d", path, count + 1);
+      end
+      u_scoreboard.push(data, user, last);
+      count++;
+    end
+    $fclose(fd);
+    $display("TB %0d expected output beats (%0d jobs) from %s", count, u_scoreboard.job_count, path);
+    return "";
+  endfunction
+
+  function automatic string load_jobs(input string path);
+    int    fd;
+    string line;
+    job_t  job;
+    int    count;
+    int    converged;
+    int    crc_checked;
+    int    crc_pass;
+    fd = $fopen(path, "r");
+    if (fd == 0) return {"cannot open ", path};
+    count = 0;
+    while ($fgets(line, fd) != 0) begin
+      if ((line.len() < 3) || (line[0] == "#")) continue;
+      if ($sscanf(line, "%h %d %d %d %d %d", job.tag, job.iterations, converged, crc_checked, crc_pass,
+                  job.err) != 6) begin
+        $fclose(fd);
+        return $sformatf("%s: bad line %0d", path, count + 1);
+      end
+      job.converged   = (converged != 0);
+      job.crc_checked = (crc_checked != 0);
+      job.crc_pass    = (crc_pass != 0);
+      u_scoreboard.push_job(job);
+      count++;
+    end
+    $fclose(fd);
+    return "";
+  endfunction
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+
+  // One command a line of commands.txt: trigger, op, address, data, mask
+  // (wstrb for W, phases for H, S and A) and response. The format is kept
+  // with the recipes. Read data may be @name for a value the testbench
+  // tallies itself.
+  typedef struct {
+    string       trigger;
+    string       op;
+    logic [11:0] addr;
+    string       data;
+    logic [31:0] mask;
+    logic [1:0]  resp;
+    string       where;
+  } command_t;
+
+  command_t commands[$];
+
+  function automatic string load_commands(input string path);
+    int       fd;
+    string    line;
+    string    fields[6];
+    int       line_number;
+    command_t command;
+    fd = $fopen(path, "r");
+    if (fd == 0) return "";
+    line_number = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      if ((line.len() < 3) || (line[0] == "#")) continue;
+      if ($sscanf(line, "%s %s %s %s %s %s", fields[0], fields[1], fields[2], fields[3], fields[4],
+                  fields[5]) != 6) begin
+        $fclose(fd);
+        return $sformatf("%s: bad line %0d", path, line_number);
+      end
+      command.trigger = fields[0];
+      command.op      = fields[1];
+      command.data    = fields[3];
+      command.where   = $sformatf("commands.txt line %0d", line_number);
+      void'($sscanf(fields[2], "%h", command.addr));
+      void'($sscanf(fields[4], "%h", command.mask));
+      void'($sscanf(fields[5], "%h", command.resp));
+      commands.push_back(command);
+    end
+    $fclose(fd);
+    $display("TB %0d commands from %s", commands.size(), path);
+    return "";
+  endfunction
+
+  function automatic command_t make_command(input string trigger, input string op, input logic [11:0] addr,
+                                            input logic [31:0] data, input logic [31:0] mask,
+                                            input string where);
+    command_t command;
+    command.trigger = trigger;
+    command.op      = op;
+    command.addr    = addr;
+    command.data    = $sformatf("%08h", data);
+    command.mask    = mask;
+    command.resp    = RESP_OKAY;
+    command.where   = where;
+    return command;
+  endfunction
+
+  // +RESET=kind:trigger,... with kind hard or soft. The trigger kind names
+  // the phase the reset must fall in: d decoding, i input, o output.
+  function automatic string load_reset_plan();
+    string       item;
+    string       kind;
+    string       trigger;
+    int          colon;
+    int unsigned phases;
+    string       where;
+    if (reset_plan == "") return "";
+    reset_plan = {reset_plan, ","};
+    item = "";
+    for (int i = 0; i < reset_plan.len(); i++) begin
+      if (reset_plan[i] != ",") begin
+        item = {item, reset_plan.substr(i, i)};
+        continue;
+      end
+      colon = -1;
+      for (int j = 0; j < item.len(); j++) if (item[j] == ":") colon = j;
+      if ((colon < 1) || (colon > item.len() - 3)) return {"+RESET: bad item ", item};
+      kind    = item.substr(0, colon - 1);
+      trigger = item.substr(colon + 1, item.len() - 1);
+      where   = {"+RESET ", item};
+      case (trigger[0])
+        "d":     phases = 1 << PHASE_DECODING;
+        "i":     phases = 1 << PHASE_INPUT;
+        "o":     phases = 1 << PHASE_OUTPUT;
+        default: phases = 0;
+      endcase
+      if (kind == "hard") begin
+        commands.push_back(make_command(trigger, "H", 12'(hard_low), '0, phases, where));
+      end else if (kind == "soft") begin
+        commands.push_back(make_command(trigger, "S", '0, 32'h1, phases, where));
+        commands.push_back(make_command("c0", "D", 12'(soft_hold), '0, '0, where));
+        commands.push_back(make_command("c0", "S", '0, 32'h0, '0, where));
+      end else begin
+        return {"+RESET: unknown kind ", kind};
+      end
+      item = "";
+    end
+    return "";
+  endfunction
+
+  int unsigned jobs_in_base;
+
+  function automatic logic [31:0] tallied_value(input string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "@zmax":          return 32'(z_max);
+      "@jobs_in":       return 32'(u_source.headers - jobs_in_base);
+      "@jobs_out":      return 32'(u_scoreboard.status_beats);
+      "@jobs_err":      return 32'(u_scoreboard.rejected_jobs);
+      "@jobs_aborted":  return 32'(u_scoreboard.aborted_jobs);
+      "@iterations":    return 32'(u_scoreboard.iteration_sum);
+      "@not_converged": return 32'(u_scoreboard.not_converged);
+      "@crc_fails":     return 32'(u_scoreboard.crc_fail_jobs);
+      "@err_status":    return u_scoreboard.err_bits;
+      default: begin
+        known = 1'b0;
+        return '0;
+      end
+    endcase
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Written values the testbench must follow: the W1C bits of ERR_STATUS
+  // and clear_counters.
+  function automatic void track_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb);
+    logic [31:0] written;
+    written = data & strobe_mask(strb);
+    if (addr[11:2] == REG_ERR_STATUS[11:2]) u_scoreboard.clear_err_bits(written);
+    if ((addr[11:2] == REG_CTRL[11:2]) && written[CTRL_CLEAR]) begin
+      u_scoreboard.clear_counters();
+      jobs_in_base = u_source.headers;
+    end
+  endfunction
+
+  task automatic check_read(input logic [11:0] addr, input logic [31:0] value, input logic [31:0] mask,
+                            input logic [1:0] resp_expected, input bit poll, input string where);
+    logic [31:0] rdata;
+    logic [1:0]  resp;
+    int unsigned polls;
+    polls = 0;
+    forever begin
+      u_axil.read(addr, rdata, resp);
+      polls++;
+      if (!poll || (((rdata ^ value) & mask) == '0) || (polls >= 10000) || test_over) break;
+    end
+    register_checks++;
+    if (resp !== resp_expected) begin
+      dzg_tb_pkg::report_error($sformatf("%s: read %03h answered %0d, expected %0d", where, addr, resp,
+                                         resp_expected));
+    end
+    if (((rdata ^ value) & mask) != '0) begin
+      dzg_tb_pkg::report_error($sformatf("%s: read %03h gave %08h, expected %08h under mask %08h", where, addr,
+                                         rdata, value, mask));
+    end
+  endtask
+
+  task automatic check_write(input logic [11:0] addr, input logic [31:0] value, input logic [3:0] strb,
+                             input logic [1:0] resp_expected, input string where);
+    logic [1:0] resp;
+    u_axil.write(addr, value, strb, resp);
+    if (resp == RESP_OKAY) track_write(addr, value, strb);
+    register_checks++;
+    if (resp !== resp_expected) begin
+      dzg_tb_pkg::report_error($sformatf("%s: write %03h answered %0d, expected %0d", where, addr, resp,
+                                         resp_expected));
+    end
+  endtask
+
+  task automatic run_command(input command_t command);
+    logic [31:0] value;
+    bit          known;
+    if ((command.data.len() > 0) && (command.data[0] == "@")) begin
+      value = tallied_value(command.data, known);
+      if (!known) dzg_tb_pkg::report_error({command.where, ": unknown value ", command.data});
+    end else begin
+      void'($sscanf(command.data, "%h", value));
+    end
+    case (command.op)
+      "W":     check_write(command.addr, value, command.mask[3:0], command.resp, command.where);
+      "R":     check_read(command.addr, value, command.mask, command.resp, 1'b0, command.where);
+      "P":     check_read(command.addr, value, command.mask, command.resp, 1'b1, command.where);
+      "D":     repeat (int'(command.addr)) @(posedge aclk);
+      "A":     check_phase("check", command.mask, command.where);
+      "H":     hard_reset(int'(command.addr), command.mask, command.where);
+      "S": begin
+        if (value[0]) soft_reset_begin(command.mask, command.where);
+        else soft_reset_end(command.where);
+      end
+      "B":     output_stall_until_backpressure(int'(command.addr), command.where);
+      "E":     u_source.packet_budget = int'(value);
+      default: dzg_tb_pkg::report_error({command.where, ": unknown operation ", command.op});
+    endcase
+  endtask
+
+  task automatic run_commands_with(input string trigger);
+    foreach (commands[i]) begin
+      if (commands[i].trigger == trigger) run_command(commands[i]);
+    end
+  endtask
+
+  // Event counts of the triggers: s counts status beats from the start, the
+  // others count from the end of the previous command. After its count, an i
+  // trigger also waits for an input packet with four beats or more to go,
+  // an o trigger for an output packet with a hard-bit beat sent and three
+  // or more to go, and a d trigger counts cycles only while a job is being
+  // decoded.
+  function automatic longint event_count(input byte kind);
+    case (kind)
+      "s":     return longint'(u_scoreboard.job_index);
+      "i":     return longint'(u_source.beats_accepted);
+      "o":     return longint'(u_scoreboard.received);
+      "c":     return cycle;
+      "d":     return decode_cycles;
+      default: return -1;
+    endcase
+  endfunction
+
+  always @(posedge aclk) begin
+    if (u_scoreboard.decoding(m_axis_tvalid)) decode_cycles <= decode_cycles + 1;
+  end
+
+  function automatic bit trigger_ready(input byte kind, input longint base, input int unsigned amount);
+    if (event_count(kind) - base < longint'(amount)) return 1'b0;
+    if (kind == "i") return u_source.in_packet && (u_source.beats_to_last() >= 4);
+    if (kind == "o") return (u_scoreboard.beat_in_job != 0) && (u_scoreboard.beats_left() >= 3);
+    if (kind == "d") return u_scoreboard.decoding(m_axis_tvalid);
+    return 1'b1;
+  endfunction
+
+  task automatic run_timed_commands();
+    foreach (commands[i]) begin
+      int unsigned amount;
+      byte         kind;
+      longint      base;
+      if ((commands[i].trigger == "pre") || (commands[i].trigger == "post")) continue;
+      kind = commands[i].trigger[0];
+      if ((commands[i].trigger.len() < 2) || (event_count(kind) < 0) ||
+          ($sscanf(commands[i].trigger.substr(1, commands[i].trigger.len() - 1), "%d", amount) != 1)) begin
+        dzg_tb_pkg::report_error({commands[i].where, ": unknown trigger ", commands[i].trigger});
+        continue;
+      end
+      base = (kind == "s") ? 0 : event_count(kind);
+      // a d trigger at zero still waits for a job in decoding
+      if ((kind == "d") && (amount == 0)) amount = 1;
+      while (!test_over && !trigger_ready(kind, base, amount)) @(posedge aclk);
+      run_command(commands[i]);
+    end
+  endtask
+
+  // ===========================================================================
+  // Input tracking
+  // ===========================================================================
+
+  // Job index of the packet on the input, per-job input rate while the
+  // job's beats are offered, and the jobs whose input is complete.
+  int unsigned input_job;
+  longint      rate_offered;
+  longint      rate_accepted;
+  real         rate_worst;
+  real         rate_sum;
+  int unsigned rate_jobs;
+
+  initial rate_worst = 1.0;
+
+  function automatic bit rate_measured(input int unsigned job);
+    if ((hard_resets + soft_resets != 0) || (job >= job_z.size()) || (job >= u_scoreboard.jobs.size())) return 1'b0;
+    return (job_z[job] >= 16) && (u_scoreboard.jobs[job].err == ERR_NONE);
+  endfunction
+
+  always @(posedge aclk) begin
+    int unsigned job;
+    longint      offered;
+    longint      accepted;
+    real         rate;
+    if (aresetn && s_axis_tvalid) begin
+      job      = input_job;
+      offered  = rate_offered + 1;
+      accepted = rate_accepted + (s_axis_tready ? 1 : 0);
+      if (s_axis_tready && !u_source.in_packet) begin
+        job      = u_source.packets_accepted;
+        offered  = 1;
+        accepted = 1;
+      end
+      if (s_axis_tready && s_axis_tlast) begin
+        u_scoreboard.input_done(job);
+        if (rate_measured(job)) begin
+          rate = real'(accepted) / real'(offered);
+          rate_sum   <= rate_sum + rate;
+          rate_jobs  <= rate_jobs + 1;
+          rate_worst <= (rate < rate_worst) ? rate : rate_worst;
+        end
+      end
+      input_job     <= job;
+      rate_offered  <= offered;
+      rate_accepted <= accepted;
+    end
+  end
+
+  // ===========================================================================
+  // Resets and output stalls
+  // ===========================================================================
+
+  localparam longint STALL_LIMIT = 400_000;
+
+  always @(posedge aclk) begin
+    if (in_soft_reset && s_axis_tready) dzg_tb_pkg::report_error("s_axis_tready high in soft reset");
+  end
+
+  // Check that the block is in the phases asked for, and print where the
+  // reset or check falls.
+  function automatic void check_phase(input string what, input logic [31:0] phases, input string where);
+    bit input_open;
+    bit output_open;
+    bit decoding;
+    input_open  = u_source.in_packet;
+    output_open = (u_scoreboard.beat_in_job != 0);
+    decoding    = u_scoreboard.decoding(m_axis_tvalid);
+    $display("TB %s at cycle %0d: input in packet %0b (job %0d), output beat %0d of job %0d, decoding %0b",
+             what, cycle, input_open, input_job, u_scoreboard.beat_in_job, u_scoreboard.current_job, decoding);
+    if (phases[PHASE_INPUT] && !input_open) dzg_tb_pkg::report_error({where, ": ", what, " not inside an input packet"});
+    if (phases[PHASE_OUTPUT] && !output_open) dzg_tb_pkg::report_error({where, ": ", what, " not inside an output packet"});
+    if (phases[PHASE_DECODING] && !decoding) dzg_tb_pkg::report_error({where, ": ", what, " not while a job decodes"});
+  endfunction
+
+  // The masters drive every port in the first cycle after a reset ends: an
+  // input beat offered, the output ready, and the register port busy.
+  int unsigned saved_gap;
+  int unsigned saved_ready;
+  int unsigned saved_delay;
+
+  function automatic void force_ports(input string what, input string where);
+    if (u_source.beats.size() == 0) dzg_tb_pkg::report_error({where, ": no input beat left to offer after the ", what});
+    saved_gap            = u_source.gap_percent;
+    saved_ready          = u_sink.ready_percent;
+    saved_delay          = u_axil.delay_max;
+    u_source.gap_percent = 0;
+    u_sink.ready_percent = 100;
+    u_axil.delay_max     = 0;
+  endfunction
+
+  function automatic void release_ports();
+    u_source.gap_percent = saved_gap;
+    u_sink.ready_percent = saved_ready;
+    u_axil.delay_max     = saved_delay;
+  endfunction
+
+  function automatic void check_first_cycle(input bit write_port, input string what, input string where);
+    bit input_offered;
+    input_offered = s_axis_tvalid || (u_source.beats.size() == 0);
+    if (!input_offered || !m_axis_tready || !s_axil_arvalid || (write_port && !(s_axil_awvalid && s_axil_wvalid))) begin
+      dzg_tb_pkg::report_error({where, ": not every port was driven in the first cycle after the ", what});
+    end
+  endfunction
+
+  task automatic check_first_answers(input logic [1:0] bresp, input logic [31:0] rdata, input logic [1:0] rresp,
+                                     input string what, input string where);
+    register_checks += 2;
+    if (bresp !== RESP_OKAY) begin
+      dzg_tb_pkg::report_error($sformatf("%s: first write after the %s answered %0d", where, what, bresp));
+    end
+    if ((rresp !== RESP_OKAY) || (rdata !== ID_VALUE)) begin
+      dzg_tb_pkg::report_error($sformatf("%s: first read after the %s gave %08h response %0d", where, what, rdata,
+                                         rresp));
+    end
+  endtask
+
+  task automatic hard_reset(input int unsigned low_cycles, input logic [31:0] phases, input string where);
+    logic [31:0] rdata;
+    logic [1:0]  rresp;
+    logic [1:0]  bresp;
+
+    @(negedge aclk);
+    check_phase("hard reset", phases, where);
+    aresetn = 1'b0;
+    hard_resets++;
+    u_scoreboard.hard_reset(u_source.packets_accepted);
+    jobs_in_base = 0;
+    repeat (low_cycles) @(negedge aclk);
+
+    force_ports("hard reset", where);
+    aresetn = 1'b1;
+    @(posedge aclk);
+    fork
+      u_axil.write(REG_ERR_STATUS, 32'h0, 4'hF, bresp);
+      u_axil.read(REG_ID, rdata, rresp);
+      begin
+        @(negedge aclk);
+        check_first_cycle(1'b1, "hard reset", where);
+      end
+    join
+    release_ports();
+    check_first_answers(bresp, rdata, rresp, "hard reset", where);
+  endtask
+
+  // The output is frozen around the write so that the beat on the bus when
+  // the soft reset takes hold is known.
+  task automatic soft_reset_begin(input logic [31:0] phases, input string where);
+    logic [1:0] resp;
+    if (in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset already in force"});
+    u_sink.hold = 1'b1;
+    @(posedge aclk);
+    @(negedge aclk);
+    check_phase("soft reset", phases, where);
+    u_axil.write(REG_CTRL, 32'h1, 4'hF, resp);
+    register_checks++;
+    if (resp !== RESP_OKAY) dzg_tb_pkg::report_error($sformatf("%s: soft reset write answered %0d", where, resp));
+    @(negedge aclk);
+    soft_resets++;
+    u_scoreboard.soft_reset_begin(m_axis_tvalid);
+    u_sink.hold = 1'b0;
+    @(negedge aclk);
+    in_soft_reset = 1'b1;
+    check_read(REG_STATUS, 32'(1 << STATUS_IN_RESET), 32'(1 << STATUS_IN_RESET), RESP_OKAY, 1'b0, where);
+    check_read(REG_CTRL, 32'h1, '1, RESP_OKAY, 1'b0, where);
+  endtask
+
+  // The read is issued in the cycle after the release write is taken, and
+  // the next write follows the release's response. The input stays refused
+  // for the two cycles after the write is taken.
+  task automatic soft_reset_end(input string where);
+    logic [31:0] rdata;
+    logic [1:0]  rresp;
+    logic [1:0]  bresp;
+    logic [1:0]  resp;
+    if (!in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset not in force"});
+    @(negedge aclk);
+    u_scoreboard.soft_reset_end(u_source.packets_accepted);
+    force_ports("soft reset", where);
+    @(posedge aclk);
+    in_soft_reset = 1'b0;
+    fork
+      begin
+        u_axil.write(REG_CTRL, 32'h0, 4'hF, resp);
+        u_axil.write(REG_ERR_STATUS, 32'h0, 4'hF, bresp);
+      end
+      begin
+        bit address_taken;
+        bit data_taken;
+        address_taken = 1'b0;
+        data_taken    = 1'b0;
+        while (!(address_taken && data_taken)) begin
+          @(posedge aclk);
+          address_taken |= s_axil_awvalid && s_axil_awready;
+          data_taken    |= s_axil_wvalid && s_axil_wready;
+        end
+        fork
+          u_axil.read(REG_ID, rdata, rresp);
+          begin
+            repeat (2) begin
+              @(negedge aclk);
+              if (s_axis_tready) dzg_tb_pkg::report_error({where, ": s_axis_tready high within two cycles of the soft reset release"});
+            end
+          end
+          begin
+            @(negedge aclk);
+            check_first_cycle(1'b0, "soft reset", where);
+          end
+        join
+      end
+    join
+    release_ports();
+    register_checks++;
+    if (resp !== RESP_OKAY) dzg_tb_pkg::report_error($sformatf("%s: soft reset release answered %0d", where, resp));
+    check_first_answers(bresp, rdata, rresp, "soft reset", where);
+  endtask
+
+  // Hold the output until the input has been refused for the given number of
+  // cycles in a row, then release it.
+  task automatic output_stall_until_backpressure(input int unsigned refused_cycles, input string where);
+    int unsigned run;
+    longint      start;
+    u_sink.hold = 1'b1;
+    start       = cycle;
+    run         = 0;
+    while ((run < refused_cycles) && (cycle - start < STALL_LIMIT) && !test_over) begin
+      @(posedge aclk);
+      run = (s_axis_tvalid && !s_axis_tready) ? run + 1 : 0;
+    end
+    u_sink.hold = 1'b0;
+    if (run < refused_cycles) begin
+      dzg_tb_pkg::report_error($sformatf("%s: input not refused for %0d cycles within %0d cycles of output stall",
+                                         where, refused_cycles, STALL_LIMIT));
+    end else begin
+      $display("TB output held %0d cycles until the input was refused for %0d cycles, %0d jobs out, %0d input beats queued",
+               cycle - start, refused_cycles, u_scoreboard.job_index, u_source.beats.size());
+    end
+  endtask
+
+  // ===========================================================================
+  // Final register checks
+  // ===========================================================================
+
+  task automatic final_register_checks();
+    string where;
+    where = "final registers";
+    check_read(REG_STATUS, 32'h0, 32'hF, RESP_OKAY, 1'b1, {where, ", STATUS"});
+    check_read(REG_ID, ID_VALUE, '1, RESP_OKAY, 1'b0, {where, ", ID"});
+    check_read(REG_VERSION, VERSION_VALUE, '1, RESP_OKAY, 1'b0, {where, ", VERSION"});
+    check_read(REG_CONFIG, 32'(z_max), '1, RESP_OKAY, 1'b0, {where, ", CONFIG"});
+    check_read(REG_CTRL, 32'h0, '1, RESP_OKAY, 1'b0, {where, ", CTRL"});
+    check_read(REG_JOBS_IN, 32'(u_source.headers - jobs_in_base), '1, RESP_OKAY, 1'b0, {where, ", JOBS_IN"});
+    check_read(REG_JOBS_OUT, 32'(u_scoreboard.status_beats), '1, RESP_OKAY, 1'b0, {where, ", JOBS_OUT"});
+    check_read(REG_JOBS_ERR, 32'(u_scoreboard.rejected_jobs), '1, RESP_OKAY, 1'b0, {where, ", JOBS_ERR"});
+    check_read(REG_JOBS_ABORTED, 32'(u_scoreboard.aborted_jobs), '1, RESP_OKAY, 1'b0, {where, ", JOBS_ABORTED"});
+    check_read(REG_ITERATIONS, 32'(u_scoreboard.iteration_sum), '1, RESP_OKAY, 1'b0, {where, ", ITERATIONS"});
+    check_read(REG_NOT_CONVERGED, 32'(u_scoreboard.not_converged), '1, RESP_OKAY, 1'b0, {where, ", NOT_CONVERGED"});
+    check_read(REG_CRC_FAILS, 32'(u_scoreboard.crc_fail_jobs), '1, RESP_OKAY, 1'b0, {where, ", CRC_FAILS"});
+    check_read(REG_ERR_STATUS, u_scoreboard.err_bits, '1, RESP_OKAY, 1'b0, {where, ", ERR_STATUS"});
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  initial begin
+    string problem;
+    read_settings();
+    u_source.gap_percent = gap_percent;
+    u_sink.ready_percent = ready_percent;
+
+    problem = load_input({vector_dir, "/inputs.txt"});
+    if (problem == "") problem = load_expected({vector_dir, "/expected.txt"});
+    if (problem == "") problem = load_jobs({vector_dir, "/jobs.txt"});
+    if (problem == "") problem = u_scoreboard.check_vectors();
+    if ((problem == "") && (input_jobs != u_scoreboard.job_count)) begin
+      problem = $sformatf("inputs.txt holds %0d jobs but expected.txt %0d", input_jobs, u_scoreboard.job_count);
+    end
+    if (problem == "") problem = load_commands({vector_dir, "/commands.txt"});
+    if (problem == "") problem = load_reset_plan();
+    if ((problem == "") && (rate_min != 0) && (gap_percent != 0)) problem = "+RATE_MIN needs +GAP=0";
+    if (problem != "") finish_test(problem);
+
+    // reset
+    #1ns;
+    aresetn = 1'b0;
+    repeat (RESET_CYCLES) @(posedge aclk);
+    aresetn <= 1'b1;
+    repeat (4) @(posedge aclk);
+
+    // traffic
+    run_commands_with("pre");
+    u_source.enable = 1'b1;
+    run_timed_commands();
+    while (!(u_scoreboard.done() && u_source.idle()) && !test_over) @(posedge aclk);
+    if (regs_required) final_register_checks();
+    run_commands_with("post");
+    repeat (DRAIN_CYCLES) @(posedge aclk);
+
+    // summary
+    $display("TB %0d input beats sent, %0d of %0d output beats received, %0d mismatches, %0d register checks, %0d cycles",
+             u_source.sent, u_scoreboard.received, u_scoreboard.expected_total, u_scoreboard.mismatches,
+             register_checks, cycle);
+    $display("TB jobs: %0d output, %0d aborted, %0d dropped, %0d lost; %0d hard resets, %0d soft resets",
+             u_scoreboard.total_output, u_scoreboard.total_aborted, u_scoreboard.total_dropped,
+             u_scoreboard.total_lost, hard_resets, soft_resets);
+    if (in_soft_reset) finish_test("soft reset still in force at the end");
+
+    if (rate_min != 0) begin
+      if (rate_jobs == 0) begin
+        finish_test("input rate not measured, no decoded job with Z of 16 or more");
+      end else begin
+        $display("INPUT RATE mean %0.1f, lowest %0.1f per mille over %0d jobs (minimum %0d)",
+                 1000.0 * rate_sum / real'(rate_jobs), 1000.0 * rate_worst, rate_jobs, rate_min);
+        if (1000.0 * rate_worst < real'(rate_min)) begin
+          finish_test($sformatf("input rate %0.1f per mille below %0d", 1000.0 * rate_worst, rate_min));
+        end
+      end
+    end
+
+    if (interval_limit != 0) begin
+      real    mean;
+      longint worst;
+      mean  = u_scoreboard.interval_mean(interval_warmup);
+      worst = u_scoreboard.interval_max(interval_warmup);
+      $display("THROUGHPUT status beat interval mean %0.1f cycles, longest %0d, over %0d intervals after %0d jobs (limit %0d)",
+               mean, worst, u_scoreboard.interval_count(interval_warmup), interval_warmup, interval_limit);
+      if (u_scoreboard.interval_count(interval_warmup) == 0) begin
+        finish_test("too few status beats to measure the interval");
+      end else if (worst > longint'(interval_limit)) begin
+        finish_test($sformatf("status beat interval %0d cycles above %0d", worst, interval_limit));
+      end
+    end
+
+    if (u_scoreboard.expected_total + register_checks == 0) finish_test("nothing was checked");
+    finish_test("");
+  end
+
+endmodule
