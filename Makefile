@@ -172,9 +172,9 @@ LDPC_KNOWN       := dv/tests/ldpc_known_issues.txt
 LDPC_RUN_ARGS     = --known $(LDPC_KNOWN) --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' $(ONLY_ARGS)
 
 .PHONY: ldpc-ci ldpc-lint ldpc-test ldpc-test-model ldpc-test-units ldpc-test-top \
-        ldpc-sweep ldpc-elab ldpc-accuracy ldpc-accuracy-quick ldpc-table
+        ldpc-sweep ldpc-elab ldpc-accuracy ldpc-accuracy-quick ldpc-table ldpc-mutants
 
-ldpc-ci: ldpc-lint ldpc-test ldpc-elab
+ldpc-ci: ldpc-lint ldpc-test ldpc-elab ldpc-mutants
 
 ldpc-lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_ldpc -f $(LDPC_RTL_F) -f $(MACRO_F)
@@ -207,6 +207,10 @@ ldpc-sweep:
 ldpc-elab:
 	$(call ELAB_RUN,-f $(LDPC_RTL_F),dzg_ldpc)
 	$(call ELAB_RUN,-f $(LDPC_RTL_Z96_F),dzg_ldpc)
+
+ldpc-mutants:
+	$(PYTHON) dv/mutants/run.py --block ldpc --sim '$(SIM_TEMPLATE)' --top-files $(LDPC_TOP_FILES) \
+	  --build $(BUILD)/ldpc-mutants --jobs $(JOBS) $(MUTANT_ARGS)
 
 ldpc-accuracy:
 	$(PYTHON) dv/ldpc/model/accuracy.py

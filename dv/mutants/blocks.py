@@ -4,7 +4,8 @@
 
 # files: the block's RTL list; top and defines: the builds a mutant must pass;
 # table and extra: its mutant table and added tests; lists: its test lists,
-# unit tests first; recipes: the model script of its top-level tests;
+# unit tests first; recipes: the model script of its top-level tests; runner:
+# further options of the test runner for them;
 # excluded: files that take no mutant; tests_of: unit of each file (a regular
 # expression on the file stem), its unit tests by preference, and the
 # top-level test used while no unit test of it is listed
@@ -17,6 +18,7 @@ BLOCKS = {
         'extra':    'dv/mutants/extra_tests.csv',
         'lists':    (('unit', 'dv/tests/units.txt'), ('top', 'dv/tests/tests.txt')),
         'recipes':  'dv/tests/recipes.py',
+        'runner':   (),
         'excluded': ('dzg_pkg.sv', 'dzg_tdec.sv'),
         'tests_of': [
             (r'dzg_siso.*|dzg_nii_store', 'siso',       ['siso_w1_n32'], 'k6144_it6'),
@@ -44,6 +46,8 @@ BLOCKS = {
         'extra':    'dv/mutants/ldpc_extra_tests.csv',
         'lists':    (('unit', 'dv/tests/ldpc_units.txt'), ('top', 'dv/tests/ldpc_tests.txt')),
         'recipes':  'dv/tests/ldpc_recipes.py',
+        # the top-level tests read Z_MAX where the turbo decoder's read NW
+        'runner':   ('--nw', '384'),
         # the turbo decoder's leaves carry its own table's mutants
         'excluded': ('dzg_ldpc_pkg.sv', 'dzg_ldpc.sv', 'dzg_ldpc_graph_table.sv',
                      'dzg_ram_1r1w.sv', 'dzg_ram_sp.sv', 'dzg_reset_sync.sv'),

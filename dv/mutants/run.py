@@ -122,7 +122,7 @@ def run_test(tree, test, args, timeout, clean_log=''):
                '--timeout', str(int(timeout)), '--known', os.devnull, '--sim', args.sim]
     if kind == 'top':
         command += ['--top', 'tb', '--files', args.top_files,
-                    '--recipes', BLOCKS[args.block]['recipes']]
+                    '--recipes', BLOCKS[args.block]['recipes']] + list(BLOCKS[args.block]['runner'])
     start = time.time()
     try:
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True,
