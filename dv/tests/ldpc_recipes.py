@@ -349,6 +349,20 @@ def throughput_m4(draw):
             for index in range(6)]
 
 
+def ldpc_sweep(draw):
+    """Two back-to-back jobs of eight iterations for every M of both graphs,
+    at Z = 2 so that neither the load nor the output sets the pace. Tags carry
+    the graph and M (bg << 8 | M) for the testbench's sweep report."""
+    jobs = []
+    for bg, m_max in ((1, 46), (2, 42)):
+        for m in range(4, m_max + 1):
+            for _ in range(2):
+                header = Header(tag=(bg << 8) | m, bg=bg, z=2, m=m, max_iter=8)
+                jobs.append(ldpc_vectors.make_job(draw.seed(), None, z_max=draw.z_max,
+                                                  header=header))
+    return jobs
+
+
 def input_rate(draw):
     z = z_capped(draw, 384)
     return [job(draw, bg=1, z=z, m=46, max_iter=1, snr=None),
@@ -483,6 +497,7 @@ RECIPES = {
     "throughput": throughput,
     "throughput_m4": throughput_m4,
     "input_rate": input_rate,
+    "ldpc_sweep": ldpc_sweep,
     "bad_headers": bad_headers,
     "alt_stall": alt_stall,
     "regs_access": regs_access,

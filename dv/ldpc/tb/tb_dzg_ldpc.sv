@@ -225,6 +225,7 @@ module tb;
   longint      watchdog_cycles = 100_000;
   bit          regs_required   = 1'b0;
   int unsigned z_max           = 384;
+  bit          sweep           = 1'b0;
   int unsigned interval_limit  = 0;
   int unsigned interval_warmup = 2;
   int unsigned rate_min        = 0;
@@ -261,6 +262,7 @@ module tb;
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     void'($value$plusargs("ZMAX=%d", z_max));
     void'($value$plusargs("INTERVAL_MAX=%d", interval_limit));
+    sweep = $test$plusargs("SWEEP");
     void'($value$plusargs("INTERVAL_WARMUP=%d", interval_warmup));
     void'($value$plusargs("RATE_MIN=%d", rate_min));
     void'($value$plusargs("RESET=%s", reset_plan));
@@ -979,6 +981,29 @@ module tb;
       end else if (worst > longint'(interval_limit)) begin
         finish_test($sformatf("status beat interval %0d cycles above %0d", worst, interval_limit));
       end
+    end
+
+    // consecutive jobs with one tag form a pair, the second one's interval is
+    // the steady-state time of a block
+    if (sweep) begin
+      int unsigned pairs;
+      pairs = 0;
+      for (int job = 1; job < u_scoreboard.status_cycles.size(); job++) begin
+        status_t first;
+        status_t second;
+        longint  block;
+        first  = u_scoreboard.status_of(job - 1);
+        second = u_scoreboard.status_of(job);
+        if ((first.tag != second.tag) || ((job > 1) && (u_scoreboard.status_of(job - 2).tag == first.tag))) begin
+          continue;
+        end
+        block = u_scoreboard.status_cycles[job] - u_scoreboard.status_cycles[job-1];
+        $display("SWEEP base graph %0d M %2d: %5d cycles per block of %0d iterations, %6.1f per iteration",
+                 second.tag[15:8], second.tag[7:0], block, second.iterations,
+                 real'(block) / real'(second.iterations));
+        pairs++;
+      end
+      if (pairs == 0) finish_test("sweep asked for, no pair of jobs found");
     end
 
     if (u_scoreboard.expected_total + register_checks == 0) finish_test("nothing was checked");
