@@ -175,6 +175,172 @@ def check_tables(path=TABLE_PATH):
 
 
 # =============================================================================
+# Lifted graph
+# =============================================================================
+
+@dataclass(frozen=True)
+class Layer:
+    """One base-graph row lifted by z: its entries and the bit of every edge."""
+    row:     int
+    entries: slice       # positions in the row-sorted entry list
+    bits:    np.ndarray  # degree x z codeword bit indices, check i in column i
+
+
+@lru_cache(maxsize=None)
+def layers(bg, z, m):
+    """Layers 0 to m - 1 of base graph bg lifted by z.
+
+    Edge (r, c) of check i reaches codeword bit c z + (i + P) mod z.
+    """
+    graph = base_graph(bg)
+    shifts = graph.shifts(z)
+    lanes = np.arange(z)
+    result = []
+    for r in range(m):
+        entries = graph.row_entries(r)
+        bits = graph.col[entries, None] * z + (lanes[None, :] + shifts[entries, None]) % z
+        result.append(Layer(r, slice(int(entries[0]), int(entries[-1]) + 1), bits))
+    return tuple(result)
+
+
+def edge_count(bg, m):
+    return int(np.count_nonzero(base_graph(bg).row < m))
+
+
+def syndrome(bg, z, m, codeword):
+    """Check bits of the m-row code, blocks x (m z); all zero for a codeword."""
+    word = np.atleast_2d(np.asarray(codeword, dtype=np.uint8))
+    checks = np.zeros((word.shape[0], m, z), dtype=np.uint8)
+    for layer in layers(bg, z, m):
+        checks[:, layer.row] = np.bitwise_xor.reduce(word[:, layer.bits], axis=1)
+    return checks.reshape(word.shape[0], m * z)
+
+
+# =============================================================================
+# Encoder
+# =============================================================================
+
+def encode(bg, z, info, m=None):
+    """Codeword bits 0 to (kb + m) z - 1 of the K = kb z information bits.
+
+    info is K bits or blocks x K bits; the result has the same number of
+    dimensions. m defaults to every row of the base graph.
+    """
+    graph = base_graph(bg)
+    kb = graph.kb
+    m = graph.rows if m is None else m
+    info = np.asarray(info, dtype=np.uint8)
+    single = info.ndim == 1
+    info = np.atleast_2d(info)
+    blocks = info.shape[0]
+    if info.shape[1] != kb * z:
+        raise ValueError('expected %d information bits, got %d' % (kb * z, info.shape[1]))
+
+    word = np.zeros((blocks, graph.cols, z), dtype=np.uint8)
+    word[:, :kb] = info.reshape(blocks, kb, z)
+    shifts = graph.shifts(z)
+    lanes = np.arange(z)
+
+    # Parity columns still unknown hold zeros, so a row sum taken over the
+    # whole row leaves exactly the value the next parity block must cancel.
+    def row_sum(r):
+        total = np.zeros((blocks, z), dtype=np.uint8)
+        for e in graph.row_entries(r):
+            total ^= word[:, graph.col[e], (lanes + shifts[e]) % z]
+        return total
+
+    # first core parity column
+    lam = row_sum(0) ^ row_sum(1) ^ row_sum(2) ^ row_sum(3)
+    core = [int(shifts[e]) for e in np.flatnonzero((graph.col == kb) & (graph.row < 4))]
+    odd = [p for p in set(core) if core.count(p) % 2 == 1]
+    if len(odd) != 1:
+        raise ValueError('BG%d core parity block is not invertible at z = %d' % (bg, z))
+    word[:, kb] = np.roll(lam, odd[0], axis=1)
+
+    # rest of the dual diagonal
+    for r in range(3):
+        word[:, kb + 1 + r] = row_sum(r)
+
+    # identity extension
+    for r in range(4, m):
+        word[:, kb + r] = row_sum(r)
+
+    codeword = word[:, :kb + m].reshape(blocks, (kb + m) * z)
+    return codeword[0] if single else codeword
+
+
+# =============================================================================
+# CRC
+# =============================================================================
+
+def crc_remainder(bits, kind):
+    """Remainder of the bits (first bit the highest power) by the generator.
+
+    bits is n bits or blocks x n bits; returns an int or an array of ints.
+    """
+    length, poly = CRC_POLYS[kind]
+    bits = np.asarray(bits, dtype=np.int64)
+    single = bits.ndim == 1
+    bits = np.atleast_2d(bits)
+    top = 1 << length
+    full = top | poly
+    register = np.zeros(bits.shape[0], dtype=np.int64)
+    for n in range(bits.shape[1]):
+        register = (register << 1) | bits[:, n]
+        register ^= np.where(register & top, full, 0)
+    return int(register[0]) if single else register
+
+
+def crc_attach(payload, kind):
+    """Payload followed by its CRC, so that the whole divides exactly."""
+    length, _ = CRC_POLYS[kind]
+    payload = np.asarray(payload, dtype=np.uint8)
+    padded = np.concatenate([payload, np.zeros(payload.shape[:-1] + (length,), dtype=np.uint8)], axis=-1)
+    parity = np.asarray(crc_remainder(padded, kind))
+    parity_bits = (parity[..., None] >> np.arange(length - 1, -1, -1)) & 1
+    return np.concatenate([payload, parity_bits.astype(np.uint8)], axis=-1)
+
+
+# =============================================================================
+# Channel
+# =============================================================================
+
+LLR_FRACTION = 4
+LLR_LOW      = -128
+LLR_HIGH     = 127
+
+
+def sigma_from_ebn0(ebn0_db, rate):
+    """Noise deviation of unit-energy BPSK at Eb/N0 for the given code rate."""
+    return float(np.sqrt(1.0 / (2.0 * rate * 10.0 ** (ebn0_db / 10.0))))
+
+
+def sigma_from_esn0(esn0_db):
+    return float(np.sqrt(1.0 / (2.0 * 10.0 ** (esn0_db / 10.0))))
+
+
+def bpsk_awgn(bits, sigma, rng):
+    """Received values y = 1 - 2 b plus Gaussian noise of deviation sigma."""
+    bits = np.asarray(bits)
+    return 1.0 - 2.0 * bits + sigma * rng.standard_normal(bits.shape)
+
+
+def channel_llrs(received, sigma):
+    return 2.0 * np.asarray(received) / sigma ** 2
+
+
+def quantize_llrs(llrs):
+    """8-bit LLRs with two fractional bits.
+
+    Rounds half away from zero, so a small LLR keeps its sign, then saturates
+    to the byte range.
+    """
+    scaled = LLR_FRACTION * np.asarray(llrs, dtype=np.float64)
+    rounded = np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)
+    return np.clip(rounded, LLR_LOW, LLR_HIGH).astype(np.int16)
+
+
+# =============================================================================
 # Command line
 # =============================================================================
 
