@@ -164,6 +164,17 @@ def sets(draw):
     return jobs
 
 
+def packer_edges(draw):
+    """Lifting sizes on both sides of the 64-bit beat, where the packer
+    changes from one row per beat to several beats per row."""
+    jobs = []
+    for bg in (1, 2):
+        for z in (56, 60, 64, 72, 128):
+            jobs.append(job(draw, bg=bg, z=z_capped(draw, z), m=int(draw.rng.integers(4, 9)),
+                            max_iter=2, crc_sel=(CRC24A, CRC24B, CRC16)[z % 3]))
+    return jobs
+
+
 def m_range(draw):
     z = z_capped(draw, 36)
     return [job(draw, bg=1, z=z, m=4, max_iter=3),
@@ -498,6 +509,7 @@ RECIPES = {
     "throughput_m4": throughput_m4,
     "input_rate": input_rate,
     "ldpc_sweep": ldpc_sweep,
+    "packer_edges": packer_edges,
     "bad_headers": bad_headers,
     "alt_stall": alt_stall,
     "regs_access": regs_access,
