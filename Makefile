@@ -208,6 +208,25 @@ ldpc-elab:
 	$(call ELAB_RUN,-f $(LDPC_RTL_F),dzg_ldpc)
 	$(call ELAB_RUN,-f $(LDPC_RTL_Z96_F),dzg_ldpc)
 
+# =============================================================================
+# LDPC decoder, formal
+# =============================================================================
+
+LDPC_FORMAL_BUILD := $(BUILD)/ldpc-formal
+LDPC_CTRL_TASKS   := abs_bmc abs_pdr real_bmc abs_cover
+LDPC_CNU_TASKS    := bmc_full pdr cover
+
+.PHONY: ldpc-formal ldpc-formal-ci
+
+ldpc-formal:
+	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/ctrl dv/ldpc/formal/ctrl.sby $(LDPC_CTRL_TASKS)
+	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/cnu dv/ldpc/formal/cnu.sby $(LDPC_CNU_TASKS)
+
+# short bounded runs of both harnesses
+ldpc-formal-ci:
+	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/ctrl dv/ldpc/formal/ctrl.sby abs_ci
+	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/cnu dv/ldpc/formal/cnu.sby bmc_ci
+
 ldpc-mutants:
 	$(PYTHON) dv/mutants/run.py --block ldpc --sim '$(SIM_TEMPLATE)' --top-files $(LDPC_TOP_FILES) \
 	  --build $(BUILD)/ldpc-mutants --jobs $(JOBS) $(MUTANT_ARGS)

@@ -1,0 +1,437 @@
+// =============================================================================
+// dzg_ldpc_cnu_formal.sv : LDPC cnu harness with an abstract edge issue
+// =============================================================================
+
+module dzg_ldpc_cnu_formal
+  import dzg_ldpc_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    // abstract ctrl at E0
+    input logic                   free_issue,
+    input logic                   free_layer_end,
+    input logic                   free_layer_spec,
+    input logic                   free_layer_first_iter,
+    input logic                   free_layer_bank,
+    input logic                   free_layer_wrap,
+    input logic [      COL_W-1:0] free_col,
+    input logic [    SHIFT_W-1:0] free_shift,
+    input logic                   free_verdict,
+    input logic                   free_verdict_drop,
+    input ldpc_ctx_t              free_ctx         [2],
+    input logic [     WORD_W-1:0] free_shift_data,
+    // edge number whose write event is followed
+    input logic [            7:0] free_watch
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int EDGE_CNT_W  = $clog2(EDGES_INFLIGHT + 1);
+  localparam int LAYER_CNT_W = $clog2(LAYERS_INFLIGHT + 1);
+  localparam int FIFO_CNT_W  = FIFO_PTR_W + 1;
+  localparam int AVAIL_W     = $clog2(LAYERS_INFLIGHT + 1);
+
+  // ===========================================================================
+  // Unit under proof
+  // ===========================================================================
+
+  logic                         ctrl_cnu_valid;
+  ldpc_edge_t                   ctrl_cnu_edge;
+  ldpc_ctx_t                    ctrl_cnu_ctx          [2];
+  logic                         ctrl_cnu_verdict_valid;
+  logic                         ctrl_cnu_verdict_drop;
+  logic                         shift_cnu_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         cnu_appmem_wr_valid;
+  logic                         cnu_appmem_wr_bank;
+  logic           [  COL_W-1:0] cnu_appmem_wr_col;
+  logic           [ WORD_W-1:0] cnu_appmem_wr_data;
+  ldpc_layer_evt_t              cnu_ctrl_layer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         cnu_ctrl_write_valid;
+  ldpc_write_evt_t              cnu_ctrl_write;
+  logic                         cnu_ctrl_layer_valid;
+
+  dzg_ldpc_cnu u_cnu (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .shift_cnu_valid       (shift_cnu_valid),
+      .shift_cnu_data        (free_shift_data),
+      .ctrl_cnu_valid        (ctrl_cnu_valid),
+      .ctrl_cnu_edge         (ctrl_cnu_edge),
+      .ctrl_cnu_ctx          (ctrl_cnu_ctx),
+      .ctrl_cnu_verdict_valid(ctrl_cnu_verdict_valid),
+      .ctrl_cnu_verdict_drop (ctrl_cnu_verdict_drop),
+      .cnu_appmem_wr_valid   (cnu_appmem_wr_valid),
+      .cnu_appmem_wr_bank    (cnu_appmem_wr_bank),
+      .cnu_appmem_wr_col     (cnu_appmem_wr_col),
+      .cnu_appmem_wr_data    (cnu_appmem_wr_data),
+      .cnu_ctrl_write_valid  (cnu_ctrl_write_valid),
+      .cnu_ctrl_write        (cnu_ctrl_write),
+      .cnu_ctrl_layer_valid  (cnu_ctrl_layer_valid),
+      .cnu_ctrl_layer        (cnu_ctrl_layer)
+  );
+
+  // ===========================================================================
+  // Reset and constant job context
+  // ===========================================================================
+
+  logic      formal_first = 1'b1;
+  ldpc_ctx_t ctx_q        [2];
+
+  always_ff @(posedge clk) begin
+    formal_first <= 1'b0;
+    if (formal_first) ctx_q <= free_ctx;
+  end
+
+  assign ctrl_cnu_ctx = free_ctx;
+
+  // ===========================================================================
+  // Abstract issue at E0
+  // ===========================================================================
+
+  // Edges follow the limits of ctrl: at most EDGES_INFLIGHT issued and not
+  // written, and a layer's last edge only while fewer than LAYERS_INFLIGHT
+  // layers wait for their writes. Layers have 3 to DEG_MAX edges.
+  logic [ EDGE_CNT_W-1:0] edges_inflight_q;
+  logic [LAYER_CNT_W-1:0] layers_inflight_q;
+  logic [     EDGE_W-1:0] index_q;
+  logic [    LAYER_W-1:0] layer_q;
+  logic                   layer_bank_q;
+  logic                   layer_spec_q;
+  logic                   layer_first_iter_q;
+  logic                   spec_waiting_q;
+  logic                   issue;
+  logic                   issue_last;
+  logic                   layer_bank;
+  logic                   layer_spec;
+  logic                   layer_first_iter;
+  ldpc_edge_t             edge_e0;
+
+  assign issue      = free_issue && rst_n;
+  assign issue_last = free_layer_end && (index_q >= EDGE_W'(2));
+
+  always_comb begin
+    layer_bank       = (index_q == '0) ? free_layer_bank : layer_bank_q;
+    layer_spec       = (index_q == '0) ? free_layer_spec : layer_spec_q;
+    layer_first_iter = (index_q == '0) ? free_layer_first_iter : layer_first_iter_q;
+
+    edge_e0            = '0;
+    edge_e0.bank       = layer_bank;
+    edge_e0.layer      = layer_q;
+    edge_e0.index      = index_q;
+    edge_e0.col        = free_col;
+    edge_e0.shift      = free_shift;
+    edge_e0.first      = index_q == '0;
+    edge_e0.last       = issue_last;
+    edge_e0.first_iter = layer_first_iter;
+    edge_e0.spec       = layer_spec;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_inflight_q   <= '0;
+      layers_inflight_q  <= '0;
+      index_q            <= '0;
+      layer_q            <= '0;
+      layer_bank_q       <= 1'b0;
+      layer_spec_q       <= 1'b0;
+      layer_first_iter_q <= 1'b0;
+    end else begin
+      edges_inflight_q  <= edges_inflight_q + EDGE_CNT_W'(issue)
+                           - EDGE_CNT_W'(cnu_ctrl_write_valid);
+      layers_inflight_q <= layers_inflight_q + LAYER_CNT_W'(issue && issue_last)
+                           - LAYER_CNT_W'(cnu_ctrl_layer_valid);
+      if (issue) begin
+        layer_bank_q       <= layer_bank;
+        layer_spec_q       <= layer_spec;
+        layer_first_iter_q <= layer_first_iter;
+        if (issue_last) begin
+          index_q <= '0;
+          if ((layer_q == LAYER_W'(LAYERS_MAX - 1))
+              || (free_layer_wrap && (layer_q >= LAYER_W'(M_MIN - 1)))) begin
+            layer_q <= '0;
+          end else begin
+            layer_q <= layer_q + 1'b1;
+          end
+        end else begin
+          index_q <= index_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // E1 and E2
+  // ===========================================================================
+
+  logic       valid_e1_q;
+  ldpc_edge_t edge_e1_q;
+  logic       valid_e3_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_e1_q     <= 1'b0;
+      ctrl_cnu_valid <= 1'b0;
+      valid_e3_q     <= 1'b0;
+      edge_e1_q      <= '0;
+      ctrl_cnu_edge  <= '0;
+    end else begin
+      valid_e1_q     <= issue;
+      ctrl_cnu_valid <= valid_e1_q;
+      valid_e3_q     <= ctrl_cnu_valid;
+      if (issue) edge_e1_q <= edge_e0;
+      if (valid_e1_q) ctrl_cnu_edge <= edge_e1_q;
+    end
+  end
+
+  assign shift_cnu_valid = valid_e3_q;
+
+  // ===========================================================================
+  // Verdict
+  // ===========================================================================
+
+  // One pulse per speculative layer, at the earliest when its last edge has
+  // left E2. The next speculative layer is issued after that pulse, and its
+  // own pulse follows the layer event of the one before, because that event
+  // is part of the verdict it carries.
+  logic       spec_issued_q;
+  logic       spec_past_e2_q;
+  logic [7:0] layers_issued_q;
+  logic [7:0] layer_events_q;
+  logic [7:0] spec_number_q;
+  logic [7:0] spec_before_q;
+  logic       spec_before_valid_q;
+  logic       spec_any_q;
+  logic       spec_before_done;
+  logic [7:0] spec_before_age;
+
+  assign spec_before_age  = layer_events_q - spec_before_q;
+  assign spec_before_done = !spec_before_valid_q
+                            || ((spec_before_age != '0) && !spec_before_age[7]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layers_issued_q     <= '0;
+      layer_events_q      <= '0;
+      spec_number_q       <= '0;
+      spec_before_q       <= '0;
+      spec_before_valid_q <= 1'b0;
+      spec_any_q          <= 1'b0;
+    end else begin
+      if (issue && issue_last) layers_issued_q <= layers_issued_q + 1'b1;
+      if (cnu_ctrl_layer_valid) layer_events_q <= layer_events_q + 1'b1;
+      if (issue && layer_spec && (index_q == '0)) begin
+        spec_number_q       <= layers_issued_q;
+        spec_before_q       <= spec_number_q;
+        spec_before_valid_q <= spec_any_q;
+        spec_any_q          <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_issued_q  <= 1'b0;
+      spec_past_e2_q <= 1'b0;
+    end else begin
+      if (issue && layer_spec && (index_q == '0)) spec_issued_q <= 1'b1;
+      else if (ctrl_cnu_verdict_valid) spec_issued_q <= 1'b0;
+      if (ctrl_cnu_valid && ctrl_cnu_edge.spec && ctrl_cnu_edge.last) spec_past_e2_q <= 1'b1;
+      else if (ctrl_cnu_verdict_valid) spec_past_e2_q <= 1'b0;
+    end
+  end
+
+  assign spec_waiting_q         = spec_issued_q;
+  assign ctrl_cnu_verdict_valid = free_verdict && spec_past_e2_q && spec_before_done;
+  assign ctrl_cnu_verdict_drop  = free_verdict_drop;
+
+  // ===========================================================================
+  // Counts
+  // ===========================================================================
+
+  logic                   fifo_push;
+  logic                   fifo_pop;
+  logic                   layer_formed;
+  logic                   queue_pop;
+  logic                   u1_valid;
+  logic [    AVAIL_W-1:0] avail;
+  logic [ FIFO_CNT_W-1:0] fifo_count_q;
+  logic [LAYER_CNT_W:0]   queue_count_q;
+  logic [LAYER_CNT_W:0]   records_ahead_q;
+
+  assign fifo_push    = u_cnu.v2c_upd_push_valid_e3;
+  assign fifo_pop     = u_cnu.u_upd.issue_u0;
+  assign layer_formed = u_cnu.v2c_all_layer_valid_e4;
+  assign queue_pop    = u_cnu.u_upd.queue_pop;
+  assign u1_valid     = u_cnu.u_upd.u1_valid_q;
+  assign avail        = u_cnu.u_upd.avail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_count_q    <= '0;
+      queue_count_q   <= '0;
+      records_ahead_q <= '0;
+    end else begin
+      fifo_count_q    <= fifo_count_q + FIFO_CNT_W'(fifo_push) - FIFO_CNT_W'(fifo_pop);
+      queue_count_q   <= queue_count_q + (LAYER_CNT_W + 1)'(layer_formed)
+                         - (LAYER_CNT_W + 1)'(queue_pop);
+      records_ahead_q <= records_ahead_q + (LAYER_CNT_W + 1)'(layer_formed)
+                         - (LAYER_CNT_W + 1)'(cnu_ctrl_layer_valid);
+    end
+  end
+
+  // ===========================================================================
+  // One edge followed from E2 to its write event
+  // ===========================================================================
+
+  logic [7:0] watch_q;
+  logic [7:0] e2_count_q;
+  logic [7:0] write_count_q;
+  logic       watch_seen_q;
+  logic       watch_bank_q;
+  logic [COL_W-1:0] watch_col_q;
+  logic [SHIFT_W-1:0] watch_shift_q;
+  logic       watch_last_q;
+  logic       watch_spec_q;
+
+  always_ff @(posedge clk) begin
+    if (formal_first) watch_q <= free_watch;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e2_count_q    <= '0;
+      write_count_q <= '0;
+      watch_seen_q  <= 1'b0;
+      watch_bank_q  <= 1'b0;
+      watch_col_q   <= '0;
+      watch_shift_q <= '0;
+      watch_last_q  <= 1'b0;
+      watch_spec_q  <= 1'b0;
+    end else begin
+      if (ctrl_cnu_valid) e2_count_q <= e2_count_q + 1'b1;
+      if (cnu_ctrl_write_valid) write_count_q <= write_count_q + 1'b1;
+      if (ctrl_cnu_valid && (e2_count_q == free_watch) && !watch_seen_q) begin
+        watch_seen_q  <= 1'b1;
+        watch_bank_q  <= ctrl_cnu_edge.bank;
+        watch_col_q   <= ctrl_cnu_edge.col;
+        watch_shift_q <= ctrl_cnu_edge.shift;
+        watch_last_q  <= ctrl_cnu_edge.last;
+        watch_spec_q  <= ctrl_cnu_edge.spec;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  logic fifo_overflow_ok;
+  logic fifo_underflow_ok;
+  logic fifo_pointers_ok;
+  logic fifo_within_ok;
+  logic queue_bound_ok;
+  logic queue_filled_ok;
+  logic avail_bound_ok;
+  logic write_after_record_ok;
+  logic wr_with_event_ok;
+  logic layer_with_write_ok;
+  logic verdict_single_ok;
+  logic write_order_ok;
+  logic write_known_ok;
+  logic wb_room_ok;
+  logic read_not_pending_ok;
+
+  always_comb begin
+    fifo_overflow_ok      = !(fifo_push && (32'(fifo_count_q) >= FIFO_DEPTH));
+    fifo_underflow_ok     = !(fifo_pop && (fifo_count_q == '0));
+    fifo_pointers_ok      = u_cnu.u_upd.push_ptr_q - u_cnu.u_upd.pop_ptr_q
+                            == FIFO_PTR_W'(fifo_count_q);
+    fifo_within_ok        = 32'(fifo_count_q) <= 32'(edges_inflight_q);
+    queue_bound_ok        = !(layer_formed
+                              && (32'(queue_count_q) - 32'(queue_pop) >= LAYERS_INFLIGHT));
+    queue_filled_ok       = !(u1_valid && (queue_count_q == '0));
+    avail_bound_ok        = (avail <= AVAIL_W'(LAYERS_INFLIGHT))
+                            && !(layer_formed && (avail == AVAIL_W'(LAYERS_INFLIGHT)));
+    write_after_record_ok = !(cnu_ctrl_write_valid && (records_ahead_q == '0));
+    wr_with_event_ok      = !(cnu_appmem_wr_valid && !cnu_ctrl_write_valid);
+    layer_with_write_ok   = !(cnu_ctrl_layer_valid && !cnu_ctrl_write_valid);
+    verdict_single_ok     = !(ctrl_cnu_verdict_valid && u_cnu.u_upd.verdict_have_q);
+    write_known_ok        = !(cnu_ctrl_write_valid && (write_count_q == e2_count_q));
+    write_order_ok        = !(cnu_ctrl_write_valid && (write_count_q == watch_q)
+                              && !(watch_seen_q && (cnu_ctrl_write.bank == watch_bank_q)
+                                   && (cnu_ctrl_write.col == watch_col_q)
+                                   && (cnu_ctrl_write.shift == watch_shift_q)
+                                   && (cnu_ctrl_layer_valid == watch_last_q)
+                                   && (!cnu_ctrl_write.dropped || watch_spec_q)));
+    wb_room_ok            = !(u_cnu.u_rec.wb_load && u_cnu.u_rec.wb_valid_q
+                              && !u_cnu.u_rec.wb_write && !u_cnu.u_rec.wb_cancel);
+    read_not_pending_ok   = !(u_cnu.u_rec.rd_req && u_cnu.u_rec.wb_valid_q
+                              && (u_cnu.u_rec.rd_row == u_cnu.u_rec.wb_row_q));
+  end
+
+  // ===========================================================================
+  // Environment and properties
+  // ===========================================================================
+
+  logic ctx_ok;
+
+  always_comb begin
+    ctx_ok = 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      ctx_ok = ctx_ok && (free_ctx[b].z >= Z_W'(2)) && (32'(free_ctx[b].z) <= Z_MAX)
+               && (free_ctx[b].alpha != '0) && (32'(free_ctx[b].alpha) <= ALPHA_MAX)
+               && (formal_first || (free_ctx[b] == ctx_q[b]));
+    end
+  end
+
+  always_comb begin
+    m_reset : assume (rst_n == !formal_first);
+    m_ctx : assume (ctx_ok);
+    m_watch : assume (formal_first || (free_watch == watch_q));
+    m_edges_limit : assume (!issue || (32'(edges_inflight_q) < EDGES_INFLIGHT));
+    m_layers_limit : assume (!(issue && issue_last)
+                             || (32'(layers_inflight_q) < LAYERS_INFLIGHT));
+    m_layer_size : assume (!(issue && (32'(index_q) == DEG_MAX - 1)) || free_layer_end);
+    m_one_spec : assume (!(issue && (index_q == '0) && free_layer_spec) || !spec_waiting_q);
+    // ctrl holds the layer after a speculative one until it knows the verdict,
+    // so the pulse comes by the time that layer's first edge is at E2
+    m_verdict_in_time : assume (!(ctrl_cnu_valid && ctrl_cnu_edge.first && !ctrl_cnu_edge.spec
+                                  && spec_issued_q && !ctrl_cnu_verdict_valid));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      f_fifo_no_overflow : assert (fifo_overflow_ok);
+      f_fifo_no_underflow : assert (fifo_underflow_ok);
+      f_fifo_pointers : assert (fifo_pointers_ok);
+      f_fifo_within_inflight : assert (fifo_within_ok);
+      f_queue_bound : assert (queue_bound_ok);
+      f_queue_filled : assert (queue_filled_ok);
+      f_avail_bound : assert (avail_bound_ok);
+      f_write_after_record : assert (write_after_record_ok);
+      f_wr_with_event : assert (wr_with_event_ok);
+      f_layer_with_write : assert (layer_with_write_ok);
+      f_verdict_single : assert (verdict_single_ok);
+      f_write_known : assert (write_known_ok);
+      f_write_order : assert (write_order_ok);
+      f_wb_no_overflow : assert (wb_room_ok);
+      f_read_not_pending : assert (read_not_pending_ok);
+    end
+  end
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  c_fifo_full :
+  cover property (@(posedge clk) rst_n && (32'(fifo_count_q) == FIFO_DEPTH));
+  c_spec_dropped :
+  cover property (@(posedge clk) rst_n && cnu_ctrl_layer_valid && cnu_ctrl_write.dropped);
+  c_queue_full :
+  cover property (@(posedge clk) rst_n && (32'(queue_count_q) == LAYERS_INFLIGHT));
+
+endmodule

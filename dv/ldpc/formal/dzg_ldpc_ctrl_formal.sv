@@ -1,0 +1,744 @@
+// =============================================================================
+// dzg_ldpc_ctrl_formal.sv : LDPC ctrl harness with abstract neighbours
+// =============================================================================
+
+module dzg_ldpc_ctrl_formal
+  import dzg_ldpc_pkg::*;
+#(
+    parameter bit GRAPH_REAL = 1'b0,
+    parameter int M_LIMIT    = 4,
+    parameter int ITER_LIMIT = 2,
+    parameter int DEG_LIMIT  = 4
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    // descriptors
+    input  logic                                  free_desc_valid,
+    input  ldpc_desc_t                            free_desc,
+    // abstract graph, the degree table is constant
+    input  logic       [    1:0][M_LIMIT-1:0][EDGE_W-1:0] free_deg_table,
+    input  logic       [  COL_W-1:0]              free_col,
+    input  logic       [SHIFT_W-1:0]              free_shift,
+    // abstract cnu
+    input  logic                                  free_write_go,
+    input  logic       [SHIFT_W-1:0]              free_write_shift,
+    input  logic                                  free_layer_ok,
+    // egress
+    input  logic                                  free_egress_ready
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int FLIGHT_DEPTH = EDGES_INFLIGHT;
+  localparam int FLIGHT_PTR_W = $clog2(FLIGHT_DEPTH);
+  localparam int FLIGHT_CNT_W = FLIGHT_PTR_W + 1;
+  localparam int SHADOW_DEPTH = 4;
+  localparam int SHADOW_PTR_W = $clog2(SHADOW_DEPTH);
+  localparam int SHADOW_CNT_W = SHADOW_PTR_W + 1;
+  localparam int EDGE_CNT_W   = $clog2(EDGES_INFLIGHT + 1);
+  localparam int LAYER_CNT_W  = $clog2(LAYERS_INFLIGHT + 1);
+
+  localparam logic [2:0] SLOT_FREE = 3'd0;
+
+  // ===========================================================================
+  // Unit under proof
+  // ===========================================================================
+
+  logic                         ctrl_ingress_desc_ready;
+  logic                         ctrl_graph_valid;
+  ldpc_graph_job_t              ctrl_graph_job;
+  ldpc_edge_t                   ctrl_graph_edge;
+  logic                         graph_ctrl_valid;
+  ldpc_edge_t                   graph_ctrl_edge;
+  logic                         ctrl_graph_deg_bg;
+  logic           [LAYER_W-1:0] ctrl_graph_deg_layer;
+  logic           [ EDGE_W-1:0] graph_ctrl_deg;
+  logic                         ctrl_appmem_rd_valid;
+  logic                         ctrl_appmem_rd_bank;
+  logic           [  COL_W-1:0] ctrl_appmem_rd_col;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         ctrl_shift_valid;
+  logic           [SHIFT_W-1:0] ctrl_shift_delta;
+  logic           [    Z_W-1:0] ctrl_shift_z;
+  ldpc_ctx_t                    ctrl_cnu_ctx          [2];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         ctrl_cnu_valid;
+  ldpc_edge_t                   ctrl_cnu_edge;
+  logic                         ctrl_cnu_verdict_valid;
+  logic                         ctrl_cnu_verdict_drop;
+  logic                         cnu_ctrl_write_valid;
+  ldpc_write_evt_t              cnu_ctrl_write;
+  logic                         cnu_ctrl_layer_valid;
+  ldpc_layer_evt_t              cnu_ctrl_layer;
+  logic                         ctrl_regs_busy;
+  logic                         ctrl_egress_valid;
+  ldpc_job_end_t                ctrl_egress_job;
+
+  dzg_ldpc_ctrl u_ctrl (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ingress_ctrl_desc_valid(free_desc_valid),
+      .ctrl_ingress_desc_ready(ctrl_ingress_desc_ready),
+      .ingress_ctrl_desc      (free_desc),
+      .ctrl_graph_valid       (ctrl_graph_valid),
+      .ctrl_graph_job         (ctrl_graph_job),
+      .ctrl_graph_edge        (ctrl_graph_edge),
+      .graph_ctrl_valid       (graph_ctrl_valid),
+      .graph_ctrl_edge        (graph_ctrl_edge),
+      .ctrl_graph_deg_bg      (ctrl_graph_deg_bg),
+      .ctrl_graph_deg_layer   (ctrl_graph_deg_layer),
+      .graph_ctrl_deg         (graph_ctrl_deg),
+      .ctrl_appmem_rd_valid   (ctrl_appmem_rd_valid),
+      .ctrl_appmem_rd_bank    (ctrl_appmem_rd_bank),
+      .ctrl_appmem_rd_col     (ctrl_appmem_rd_col),
+      .ctrl_shift_valid       (ctrl_shift_valid),
+      .ctrl_shift_delta       (ctrl_shift_delta),
+      .ctrl_shift_z           (ctrl_shift_z),
+      .ctrl_cnu_valid         (ctrl_cnu_valid),
+      .ctrl_cnu_edge          (ctrl_cnu_edge),
+      .ctrl_cnu_ctx           (ctrl_cnu_ctx),
+      .ctrl_cnu_verdict_valid (ctrl_cnu_verdict_valid),
+      .ctrl_cnu_verdict_drop  (ctrl_cnu_verdict_drop),
+      .cnu_ctrl_write_valid   (cnu_ctrl_write_valid),
+      .cnu_ctrl_write         (cnu_ctrl_write),
+      .cnu_ctrl_layer_valid   (cnu_ctrl_layer_valid),
+      .cnu_ctrl_layer         (cnu_ctrl_layer),
+      .ctrl_egress_valid      (ctrl_egress_valid),
+      .egress_ctrl_ready      (free_egress_ready),
+      .ctrl_egress_job        (ctrl_egress_job),
+      .ctrl_regs_busy         (ctrl_regs_busy)
+  );
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic formal_first = 1'b1;
+
+  always_ff @(posedge clk) formal_first <= 1'b0;
+
+  // ===========================================================================
+  // Legal descriptors
+  // ===========================================================================
+
+  function automatic logic z_legal(input logic [Z_W-1:0] z);
+    logic [Z_W-1:0] odd;
+    odd = z;
+    for (int i = 0; i < Z_W - 1; i++) begin
+      if ((odd != '0) && !odd[0]) odd = odd >> 1;
+    end
+    return (z >= Z_W'(2)) && (32'(z) <= Z_MAX) && (odd <= Z_W'(15));
+  endfunction
+
+  function automatic logic desc_good_legal(input ldpc_desc_t desc);
+    int m_top;
+    m_top = desc.bg ? M_MAX_BG2 : M_MAX_BG1;
+    if (m_top > M_LIMIT) m_top = M_LIMIT;
+    return z_legal(desc.z) && (desc.set == set_of_z(desc.z))
+           && (desc.m >= LAYER_W'(M_MIN)) && (32'(desc.m) <= m_top)
+           && (desc.max_iter != '0) && (32'(desc.max_iter) <= ITER_LIMIT)
+           && (desc.alpha != '0) && (32'(desc.alpha) <= ALPHA_MAX);
+  endfunction
+
+  // A good job names a bank that egress has freed; rejected jobs take none
+  logic [1:0] bank_held_q;
+  logic       accept;
+  logic       accept_good;
+  logic       egress_take;
+  logic       desc_ok;
+
+  assign accept      = free_desc_valid && ctrl_ingress_desc_ready;
+  assign accept_good = accept && (free_desc.err == ERR_NONE);
+  assign egress_take = ctrl_egress_valid && free_egress_ready;
+
+  always_comb begin
+    if (free_desc.err == ERR_NONE) begin
+      desc_ok = desc_good_legal(free_desc) && !bank_held_q[free_desc.bank];
+    end else begin
+      desc_ok = (free_desc.err >= ERR_Z) && (free_desc.err <= ERR_LONG);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_held_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (accept_good && (free_desc.bank == 1'(b))) begin
+          bank_held_q[b] <= 1'b1;
+        end else if (egress_take && (ctrl_egress_job.err == ERR_NONE)
+                     && (ctrl_egress_job.bank == 1'(b))) begin
+          bank_held_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // job fields per bank, as the harness saw them accepted
+  logic [1:0]              job_bg_q;
+  logic [1:0][LAYER_W-1:0] job_m_q;
+  logic [1:0][ ITER_W-1:0] job_max_iter_q;
+  logic [1:0]              job_stop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_bg_q       <= '0;
+      job_m_q        <= '0;
+      job_max_iter_q <= '0;
+      job_stop_q     <= '0;
+    end else if (accept_good) begin
+      job_bg_q[free_desc.bank]       <= free_desc.bg;
+      job_m_q[free_desc.bank]        <= free_desc.m;
+      job_max_iter_q[free_desc.bank] <= free_desc.max_iter;
+      job_stop_q[free_desc.bank]     <= free_desc.stop;
+    end
+  end
+
+  // ===========================================================================
+  // Graph
+  // ===========================================================================
+
+  function automatic logic [EDGE_W-1:0] deg_of(input logic bg, input logic [LAYER_W-1:0] layer);
+    logic [EDGE_W-1:0] deg;
+    deg = EDGE_W'(3);
+    for (int l = 0; l < M_LIMIT; l++) begin
+      if (layer == LAYER_W'(l)) deg = free_deg_table[bg][l];
+    end
+    return deg;
+  endfunction
+
+  logic [1:0][M_LIMIT-1:0][EDGE_W-1:0] deg_table_q;
+  logic                                table_ok;
+
+  always_ff @(posedge clk) begin
+    if (formal_first) deg_table_q <= free_deg_table;
+  end
+
+  always_comb begin
+    table_ok = formal_first || (free_deg_table == deg_table_q);
+    for (int b = 0; b < 2; b++) begin
+      for (int l = 0; l < M_LIMIT; l++) begin
+        table_ok = table_ok && (free_deg_table[b][l] >= EDGE_W'(3))
+                   && (32'(free_deg_table[b][l]) <= DEG_LIMIT);
+      end
+    end
+  end
+
+  if (GRAPH_REAL) begin : g_real
+    dzg_ldpc_graph u_graph (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .ctrl_graph_valid    (ctrl_graph_valid),
+        .ctrl_graph_job      (ctrl_graph_job),
+        .ctrl_graph_edge     (ctrl_graph_edge),
+        .graph_ctrl_valid    (graph_ctrl_valid),
+        .graph_ctrl_edge     (graph_ctrl_edge),
+        .ctrl_graph_deg_bg   (ctrl_graph_deg_bg),
+        .ctrl_graph_deg_layer(ctrl_graph_deg_layer),
+        .graph_ctrl_deg      (graph_ctrl_deg)
+    );
+  end else begin : g_abstract
+    // Columns and shifts are free at every lookup. Only the degree, which
+    // fixes the last flag, has to agree between lookups.
+    logic       [GRAPH_LAT-1:0] valid_q;
+    ldpc_edge_t [GRAPH_LAT-1:0] edge_q;
+    ldpc_edge_t                 lookup;
+
+    always_comb begin
+      lookup       = ctrl_graph_edge;
+      lookup.col   = free_col;
+      lookup.shift = free_shift;
+      lookup.last  = ctrl_graph_edge.index == deg_of(ctrl_graph_job.bg, ctrl_graph_edge.layer) - 1'b1;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= '0;
+      end else begin
+        valid_q <= {valid_q[GRAPH_LAT-2:0], ctrl_graph_valid};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      edge_q <= {edge_q[GRAPH_LAT-2:0], lookup};
+    end
+
+    assign graph_ctrl_valid = valid_q[GRAPH_LAT-1];
+    assign graph_ctrl_edge  = edge_q[GRAPH_LAT-1];
+    assign graph_ctrl_deg   = deg_of(ctrl_graph_deg_bg, ctrl_graph_deg_layer);
+  end
+
+  logic graph_ok;
+
+  assign graph_ok = GRAPH_REAL || !ctrl_graph_valid
+                    || ((32'(free_col) < KB_BG1 + M_LIMIT) && (free_shift < SHIFT_W'(ctrl_graph_job.z)));
+
+  function automatic logic [EDGE_W-1:0] degree(input logic bg, input logic [LAYER_W-1:0] layer);
+    if (GRAPH_REAL) return dzg_ldpc_graph_table::layer_degree(bg, layer);
+    return deg_of(bg, layer);
+  endfunction
+
+  // ===========================================================================
+  // Abstract cnu
+  // ===========================================================================
+
+  // Edges wait here from E2 to their write event, oldest first. The head is
+  // written once its layer's record could be formed (last edge E2 plus 4),
+  // a speculative head once the verdict has come, and at any later cycle.
+  typedef struct packed {
+    logic             bank;
+    logic [COL_W-1:0] col;
+    logic             last;
+    logic             spec;
+  } flight_t;
+
+  flight_t [FLIGHT_DEPTH-1:0] flight_q;
+  logic    [FLIGHT_PTR_W-1:0] flight_wr_q;
+  logic    [FLIGHT_PTR_W-1:0] flight_rd_q;
+  logic    [FLIGHT_CNT_W-1:0] flight_count_q;
+  flight_t                    flight_head;
+  logic                       flight_push;
+
+  logic    [             3:0] formed_delay_q;
+  logic    [ LAYER_CNT_W:0]   formed_q;
+  logic                       formed_any;
+  logic                       verdict_have_q;
+  logic                       verdict_drop_q;
+  logic                       head_ready;
+  logic                       head_drop;
+
+  assign flight_push = ctrl_cnu_valid;
+  assign flight_head = flight_q[flight_rd_q];
+  assign formed_any  = (formed_q != '0) || formed_delay_q[3];
+  assign head_ready  = (flight_count_q != '0) && formed_any && (!flight_head.spec || verdict_have_q);
+  assign head_drop   = flight_head.spec && verdict_drop_q;
+
+  always_comb begin
+    cnu_ctrl_write_valid         = free_write_go && head_ready;
+    cnu_ctrl_write.bank          = flight_head.bank;
+    cnu_ctrl_write.col           = flight_head.col;
+    cnu_ctrl_write.shift         = free_write_shift;
+    cnu_ctrl_write.dropped       = head_drop;
+    cnu_ctrl_layer_valid         = cnu_ctrl_write_valid && flight_head.last;
+    cnu_ctrl_layer.bank          = flight_head.bank;
+    cnu_ctrl_layer.ok            = free_layer_ok && !head_drop;
+    cnu_ctrl_layer.dropped       = head_drop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (flight_push) begin
+      flight_q[flight_wr_q] <= '{
+          bank: ctrl_cnu_edge.bank,
+          col: ctrl_cnu_edge.col,
+          last: ctrl_cnu_edge.last,
+          spec: ctrl_cnu_edge.spec
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_wr_q    <= '0;
+      flight_rd_q    <= '0;
+      flight_count_q <= '0;
+      formed_delay_q <= '0;
+      formed_q       <= '0;
+      verdict_have_q <= 1'b0;
+      verdict_drop_q <= 1'b0;
+    end else begin
+      if (flight_push) flight_wr_q <= flight_wr_q + 1'b1;
+      if (cnu_ctrl_write_valid) flight_rd_q <= flight_rd_q + 1'b1;
+      flight_count_q <= flight_count_q + FLIGHT_CNT_W'(flight_push)
+                        - FLIGHT_CNT_W'(cnu_ctrl_write_valid);
+      formed_delay_q <= {formed_delay_q[2:0], ctrl_cnu_valid && ctrl_cnu_edge.last};
+      formed_q <= formed_q + (LAYER_CNT_W + 1)'(formed_delay_q[3])
+                  - (LAYER_CNT_W + 1)'(cnu_ctrl_layer_valid);
+      if (cnu_ctrl_layer_valid && flight_head.spec) begin
+        verdict_have_q <= 1'b0;
+        verdict_drop_q <= 1'b0;
+      end else if (ctrl_cnu_verdict_valid) begin
+        verdict_have_q <= 1'b1;
+        verdict_drop_q <= ctrl_cnu_verdict_drop;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Shadow of accepted jobs
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [FIELD_W-1:0] z_field;
+    logic [FIELD_W-1:0] f_field;
+    logic [ERR_W-1:0]   err;
+    logic               bank;
+    logic               bg;
+    logic [Z_W-1:0]     z;
+    logic [K_W-1:0]     k_prime;
+    logic [ITER_W-1:0]  max_iter;
+    logic [1:0]         crc_sel;
+  } shadow_t;
+
+  shadow_t [SHADOW_DEPTH-1:0] shadow_q;
+  logic    [SHADOW_PTR_W-1:0] shadow_wr_q;
+  logic    [SHADOW_PTR_W-1:0] shadow_rd_q;
+  logic    [SHADOW_CNT_W-1:0] shadow_count_q;
+  shadow_t                    shadow_head;
+  shadow_t                    shadow_new;
+
+  always_comb begin
+    shadow_new          = '0;
+    shadow_new.tag      = free_desc.tag;
+    shadow_new.z_field  = free_desc.z_field;
+    shadow_new.f_field  = free_desc.f_field;
+    shadow_new.err      = free_desc.err;
+    shadow_new.bank     = free_desc.bank;
+    shadow_new.bg       = free_desc.bg;
+    shadow_new.z        = free_desc.z;
+    shadow_new.k_prime  = free_desc.k_prime;
+    shadow_new.max_iter = free_desc.max_iter;
+    shadow_new.crc_sel  = free_desc.crc_sel;
+    shadow_head         = shadow_q[shadow_rd_q];
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) shadow_q[shadow_wr_q] <= shadow_new;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_wr_q    <= '0;
+      shadow_rd_q    <= '0;
+      shadow_count_q <= '0;
+    end else begin
+      if (accept) shadow_wr_q <= shadow_wr_q + 1'b1;
+      if (egress_take) shadow_rd_q <= shadow_rd_q + 1'b1;
+      shadow_count_q <= shadow_count_q + SHADOW_CNT_W'(accept) - SHADOW_CNT_W'(egress_take);
+    end
+  end
+
+  // ===========================================================================
+  // Edge sequence at E2
+  // ===========================================================================
+
+  // Position the next edge of the issuing job should have
+  logic               seq_bank_q;
+  logic [ ITER_W-1:0] seq_iter_q;
+  logic [LAYER_W-1:0] seq_layer_q;
+  logic [ EDGE_W-1:0] seq_index_q;
+  logic               seq_started_q;
+  logic               seq_stopped_q;
+  logic               e2_job_first;
+  logic [LAYER_W-1:0] e2_m;
+  logic               e2_layer_end;
+  logic               e2_iter_end;
+
+  always_comb begin
+    e2_job_first = ctrl_cnu_edge.first_iter && (ctrl_cnu_edge.layer == '0)
+                   && (ctrl_cnu_edge.index == '0);
+    e2_m         = job_m_q[ctrl_cnu_edge.bank];
+    e2_layer_end = ctrl_cnu_edge.index == degree(job_bg_q[ctrl_cnu_edge.bank],
+                                                 ctrl_cnu_edge.layer) - 1'b1;
+    e2_iter_end  = e2_layer_end && (ctrl_cnu_edge.layer == e2_m - 1'b1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_bank_q    <= 1'b0;
+      seq_iter_q    <= '0;
+      seq_layer_q   <= '0;
+      seq_index_q   <= '0;
+      seq_started_q <= 1'b0;
+      seq_stopped_q <= 1'b0;
+    end else begin
+      if (u_ctrl.issue_job_flush) seq_stopped_q <= 1'b1;
+      else if (u_ctrl.issue_job_valid) seq_stopped_q <= 1'b0;
+      if (ctrl_cnu_valid) begin
+        seq_bank_q    <= ctrl_cnu_edge.bank;
+        seq_started_q <= 1'b1;
+        if (e2_job_first) seq_iter_q <= ITER_W'(1);
+        if (e2_iter_end) begin
+          seq_iter_q  <= (e2_job_first ? ITER_W'(1) : seq_iter_q) + 1'b1;
+          seq_layer_q <= '0;
+          seq_index_q <= '0;
+        end else if (e2_layer_end) begin
+          seq_layer_q <= ctrl_cnu_edge.layer + 1'b1;
+          seq_index_q <= '0;
+        end else begin
+          seq_layer_q <= ctrl_cnu_edge.layer;
+          seq_index_q <= ctrl_cnu_edge.index + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Rotation values are left out of the proof, so the hold check skips them
+  function automatic ldpc_job_end_t job_fields(input ldpc_job_end_t job);
+    ldpc_job_end_t fields;
+    fields     = job;
+    fields.rot = '0;
+    return fields;
+  endfunction
+
+  // Issue history for the one-cycle scoreboard checks
+  logic               issue_hist_q;
+  logic               issue_bank_hist_q;
+  logic [  COL_W-1:0] issue_col_hist_q;
+  logic               write_hist_q;
+  logic               write_bank_hist_q;
+  logic [  COL_W-1:0] write_col_hist_q;
+  logic               egress_hold_q;
+  ldpc_job_end_t      egress_job_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_hist_q      <= 1'b0;
+      issue_bank_hist_q <= 1'b0;
+      issue_col_hist_q  <= '0;
+      write_hist_q      <= 1'b0;
+      write_bank_hist_q <= 1'b0;
+      write_col_hist_q  <= '0;
+      egress_hold_q     <= 1'b0;
+      egress_job_q      <= '0;
+    end else begin
+      issue_hist_q      <= ctrl_appmem_rd_valid;
+      issue_bank_hist_q <= ctrl_appmem_rd_bank;
+      issue_col_hist_q  <= ctrl_appmem_rd_col;
+      write_hist_q      <= cnu_ctrl_write_valid;
+      write_bank_hist_q <= cnu_ctrl_write.bank;
+      write_col_hist_q  <= cnu_ctrl_write.col;
+      egress_hold_q     <= ctrl_egress_valid && !free_egress_ready;
+      egress_job_q      <= ctrl_egress_job;
+    end
+  end
+
+  // Speculative layers at E2 and verdict pulses
+  logic [1:0] spec_outstanding_q;
+  logic       spec_open_q;
+  logic       e2_spec_first;
+
+  assign e2_spec_first = ctrl_cnu_valid && ctrl_cnu_edge.spec && ctrl_cnu_edge.first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_outstanding_q <= '0;
+      spec_open_q        <= 1'b0;
+    end else begin
+      spec_outstanding_q <= spec_outstanding_q + 2'(e2_spec_first) - 2'(ctrl_cnu_verdict_valid);
+      if (ctrl_cnu_valid && ctrl_cnu_edge.spec) spec_open_q <= !ctrl_cnu_edge.last;
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  logic [1:0][COLS-1:0]        pending;
+  logic [EDGE_CNT_W-1:0]       edges_inflight;
+  logic [LAYER_CNT_W-1:0]      layers_inflight;
+  logic [1:0][EDGE_CNT_W-1:0]  edges_out;
+  logic [1:0][LAYER_CNT_W-1:0] layers_out;
+  logic [1:0][2:0]             slot_state;
+
+  assign pending         = u_ctrl.u_issue.pending_q;
+  assign edges_inflight  = u_ctrl.u_issue.edges_inflight_q;
+  assign layers_inflight = u_ctrl.u_issue.layers_inflight_q;
+  assign edges_out       = u_ctrl.u_job.edges_out_q;
+  assign layers_out      = u_ctrl.u_job.layers_out_q;
+  assign slot_state      = u_ctrl.u_job.slot_state_q;
+
+  logic issue_not_pending_ok;
+  logic issue_sets_pending_ok;
+  logic write_was_pending_ok;
+  logic write_clears_pending_ok;
+  logic pending_count_ok;
+  logic start_empty_ok;
+  logic accept_free_ok;
+  logic edge_seq_ok;
+  logic edge_last_ok;
+  logic iter_bounded_ok;
+  logic job_whole_layers_ok;
+  logic after_stop_ok;
+  logic edges_limit_ok;
+  logic layers_limit_ok;
+  logic edges_per_bank_ok;
+  logic layers_per_bank_ok;
+  logic edges_full_ok;
+  logic flight_room_ok;
+  logic flight_count_ok;
+  logic spec_layer0_ok;
+  logic spec_whole_layer_ok;
+  logic one_spec_layer_ok;
+  logic verdict_for_spec_ok;
+  logic verdict_after_layer_ok;
+  logic egress_order_ok;
+  logic shadow_room_ok;
+  logic egress_hold_ok;
+  logic rejected_fields_ok;
+  logic good_iterations_ok;
+  logic good_drained_ok;
+  logic busy_ok;
+
+  always_comb begin
+    logic [EDGE_CNT_W:0] pending_ones;
+    pending_ones = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < COLS; c++) pending_ones += (EDGE_CNT_W + 1)'(pending[b][c]);
+    end
+
+    // scoreboard
+    issue_not_pending_ok    = !(ctrl_appmem_rd_valid
+                                && pending[ctrl_appmem_rd_bank][ctrl_appmem_rd_col]);
+    issue_sets_pending_ok   = !(issue_hist_q && !pending[issue_bank_hist_q][issue_col_hist_q]);
+    write_was_pending_ok    = !(cnu_ctrl_write_valid
+                                && !pending[cnu_ctrl_write.bank][cnu_ctrl_write.col]);
+    write_clears_pending_ok = !(write_hist_q && pending[write_bank_hist_q][write_col_hist_q]);
+    pending_count_ok        = pending_ones == (EDGE_CNT_W + 1)'(edges_inflight);
+
+    // job start
+    start_empty_ok = !(u_ctrl.issue_job_valid && u_ctrl.issue_job_first
+                       && ((pending[u_ctrl.issue_job_bank] != '0)
+                           || (edges_out[u_ctrl.issue_job_bank] != '0)
+                           || (layers_out[u_ctrl.issue_job_bank] != '0)));
+    accept_free_ok = !(accept_good && ((slot_state[free_desc.bank] != SLOT_FREE)
+                                       || (pending[free_desc.bank] != '0)
+                                       || (edges_out[free_desc.bank] != '0)
+                                       || (layers_out[free_desc.bank] != '0)));
+
+    // every edge of a layer once per iteration, layers in order
+    edge_seq_ok         = !(ctrl_cnu_valid && !e2_job_first
+                            && !(seq_started_q && (ctrl_cnu_edge.bank == seq_bank_q)
+                                 && (ctrl_cnu_edge.layer == seq_layer_q)
+                                 && (ctrl_cnu_edge.index == seq_index_q)
+                                 && (ctrl_cnu_edge.first_iter == (seq_iter_q == ITER_W'(1)))));
+    edge_last_ok        = !(ctrl_cnu_valid && ((ctrl_cnu_edge.last != e2_layer_end)
+                                               || (ctrl_cnu_edge.first
+                                                   != (ctrl_cnu_edge.index == '0))));
+    iter_bounded_ok     = !(ctrl_cnu_valid && !e2_job_first
+                            && (seq_iter_q > job_max_iter_q[ctrl_cnu_edge.bank]));
+    job_whole_layers_ok = !(ctrl_cnu_valid && e2_job_first && seq_started_q
+                            && (seq_index_q != '0));
+    after_stop_ok       = !(u_ctrl.issue_job_valid && seq_stopped_q && !u_ctrl.issue_job_first);
+
+    // in-flight limits
+    edges_limit_ok     = 32'(edges_inflight) <= EDGES_INFLIGHT;
+    layers_limit_ok    = 32'(layers_inflight) <= LAYERS_INFLIGHT;
+    edges_per_bank_ok  = (EDGE_CNT_W + 1)'(edges_out[0]) + (EDGE_CNT_W + 1)'(edges_out[1])
+                         == (EDGE_CNT_W + 1)'(edges_inflight);
+    layers_per_bank_ok = (LAYER_CNT_W + 1)'(layers_out[0]) + (LAYER_CNT_W + 1)'(layers_out[1])
+                         == (LAYER_CNT_W + 1)'(layers_inflight);
+    edges_full_ok      = !((32'(edges_inflight) == EDGES_INFLIGHT) && ctrl_appmem_rd_valid);
+    flight_room_ok     = !(flight_push && !cnu_ctrl_write_valid
+                           && (32'(flight_count_q) == FLIGHT_DEPTH));
+    flight_count_ok    = 32'(flight_count_q) + 32'(u_ctrl.u_issue.shift_valid_q)
+                         + 32'(u_ctrl.u_issue.cnu_valid_q) == 32'(edges_inflight);
+
+    // speculative layer
+    spec_layer0_ok         = !(ctrl_cnu_valid && ctrl_cnu_edge.spec
+                               && ((ctrl_cnu_edge.layer != '0) || ctrl_cnu_edge.first_iter
+                                   || !job_stop_q[ctrl_cnu_edge.bank]));
+    spec_whole_layer_ok    = !(ctrl_cnu_valid && !ctrl_cnu_edge.first
+                               && (ctrl_cnu_edge.spec != spec_open_q));
+    one_spec_layer_ok      = spec_outstanding_q <= 2'd1;
+    verdict_for_spec_ok    = !(ctrl_cnu_verdict_valid && (spec_outstanding_q == '0));
+    verdict_after_layer_ok = !(ctrl_cnu_verdict_valid
+                               && (spec_open_q || (ctrl_cnu_valid && ctrl_cnu_edge.spec)));
+
+    // job order to egress
+    egress_order_ok    = !(egress_take
+                           && ((shadow_count_q == '0)
+                               || (ctrl_egress_job.tag != shadow_head.tag)
+                               || (ctrl_egress_job.err != shadow_head.err)
+                               || (ctrl_egress_job.z_field != shadow_head.z_field)
+                               || (ctrl_egress_job.f_field != shadow_head.f_field)
+                               || (ctrl_egress_job.crc_sel != shadow_head.crc_sel)
+                               || ((shadow_head.err == ERR_NONE)
+                                   && ((ctrl_egress_job.bank != shadow_head.bank)
+                                       || (ctrl_egress_job.bg != shadow_head.bg)
+                                       || (ctrl_egress_job.z != shadow_head.z)
+                                       || (ctrl_egress_job.k_prime != shadow_head.k_prime)))));
+    shadow_room_ok     = !(accept && !egress_take && (32'(shadow_count_q) == SHADOW_DEPTH));
+    egress_hold_ok     = !(egress_hold_q && !(ctrl_egress_valid
+                                              && (job_fields(ctrl_egress_job)
+                                                  == job_fields(egress_job_q))));
+    rejected_fields_ok = !(ctrl_egress_valid && (ctrl_egress_job.err != ERR_NONE)
+                           && ((ctrl_egress_job.iterations != '0) || ctrl_egress_job.converged));
+    good_iterations_ok = !(ctrl_egress_valid && (ctrl_egress_job.err == ERR_NONE)
+                           && ((ctrl_egress_job.iterations == '0)
+                               || (ctrl_egress_job.iterations > shadow_head.max_iter)));
+    good_drained_ok    = !(ctrl_egress_valid && (ctrl_egress_job.err == ERR_NONE)
+                           && ((pending[ctrl_egress_job.bank] != '0)
+                               || (edges_out[ctrl_egress_job.bank] != '0)
+                               || (layers_out[ctrl_egress_job.bank] != '0)));
+    busy_ok            = ctrl_regs_busy == (shadow_count_q != '0);
+  end
+
+  // ===========================================================================
+  // Environment and properties
+  // ===========================================================================
+
+  always_comb begin
+    m_reset : assume (rst_n == !formal_first);
+    m_desc_legal : assume (!free_desc_valid || desc_ok);
+    m_table : assume (table_ok);
+    m_graph : assume (graph_ok);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      f_issue_not_pending : assert (issue_not_pending_ok);
+      f_issue_sets_pending : assert (issue_sets_pending_ok);
+      f_write_was_pending : assert (write_was_pending_ok);
+      f_write_clears_pending : assert (write_clears_pending_ok);
+      f_pending_count : assert (pending_count_ok);
+      f_start_empty : assert (start_empty_ok);
+      f_accept_free : assert (accept_free_ok);
+      f_edge_order : assert (edge_seq_ok);
+      f_edge_last : assert (edge_last_ok);
+      f_iterations_bounded : assert (iter_bounded_ok);
+      f_job_whole_layers : assert (job_whole_layers_ok);
+      f_after_stop : assert (after_stop_ok);
+      f_edges_limit : assert (edges_limit_ok);
+      f_layers_limit : assert (layers_limit_ok);
+      f_edges_per_bank : assert (edges_per_bank_ok);
+      f_layers_per_bank : assert (layers_per_bank_ok);
+      f_edges_full_holds : assert (edges_full_ok);
+      f_flight_room : assert (flight_room_ok);
+      f_flight_count : assert (flight_count_ok);
+      f_spec_layer0 : assert (spec_layer0_ok);
+      f_spec_whole_layer : assert (spec_whole_layer_ok);
+      f_one_spec_layer : assert (one_spec_layer_ok);
+      f_verdict_for_spec : assert (verdict_for_spec_ok);
+      f_verdict_after_layer : assert (verdict_after_layer_ok);
+      f_egress_order : assert (egress_order_ok);
+      f_shadow_room : assert (shadow_room_ok);
+      f_egress_hold : assert (egress_hold_ok);
+      f_rejected_fields : assert (rejected_fields_ok);
+      f_good_iterations : assert (good_iterations_ok);
+      f_good_job_drained : assert (good_drained_ok);
+      f_busy : assert (busy_ok);
+    end
+  end
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  c_good_job_out :
+  cover property (@(posedge clk) rst_n && egress_take && (ctrl_egress_job.err == ERR_NONE));
+  c_second_iteration :
+  cover property (@(posedge clk) rst_n && egress_take && (ctrl_egress_job.err == ERR_NONE)
+                  && (ctrl_egress_job.iterations == ITER_W'(2)));
+  c_stopped_job_out :
+  cover property (@(posedge clk) rst_n && egress_take && (ctrl_egress_job.err == ERR_NONE)
+                  && ctrl_egress_job.converged && (ctrl_egress_job.iterations
+                                                   < shadow_head.max_iter));
+  c_edges_full :
+  cover property (@(posedge clk) rst_n && (32'(edges_inflight) == EDGES_INFLIGHT));
+  c_layers_full :
+  cover property (@(posedge clk) rst_n && (32'(layers_inflight) == LAYERS_INFLIGHT));
+
+endmodule
