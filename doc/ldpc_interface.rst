@@ -137,8 +137,8 @@ row i has its one in column (i + P) mod Z.
 With a CRC selected, K' must exceed the CRC length (24 for CRC24A and CRC24B,
 16 for CRC16).
 
-The recommended defaults are alpha = 12 and beta = 0 (the accuracy results of
-the architecture document are measured with them). Any legal pair is decoded
+The recommended defaults are alpha = 13 and beta = 1, with which the accuracy
+results of the architecture document are measured. Any legal pair is decoded
 exactly as section 4 gives.
 
 2.2 LLR beats

@@ -275,7 +275,7 @@ def overlap(draw):
 # =============================================================================
 
 # Eb/N0 (dB) of the accuracy grid nearest each code's 10% block error rate
-ACCURACY_POINTS = {"BG1": 1.5, "BG2": 1.4}
+ACCURACY_POINTS = {"BG1": 1.1, "BG2": 1.0}
 ACCURACY_BLOCKS = 20
 
 

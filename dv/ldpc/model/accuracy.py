@@ -149,8 +149,8 @@ def main():
     parser.add_argument('--no-sweep', action='store_true')
     parser.add_argument('--blocks', type=int)
     parser.add_argument('--step', type=float)
-    parser.add_argument('--alpha', type=int, default=12, help='sixteenths, for the targets')
-    parser.add_argument('--beta', type=int, default=0, help='quarters of an LLR, for the targets')
+    parser.add_argument('--alpha', type=int, default=13, help='sixteenths, for the targets')
+    parser.add_argument('--beta', type=int, default=1, help='quarters of an LLR, for the targets')
     parser.add_argument('--jobs', type=int, default=os.cpu_count())
     args = parser.parse_args()
 

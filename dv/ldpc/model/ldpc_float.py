@@ -77,7 +77,7 @@ def decode(llr, bg, z, m, iterations, update):
     return app
 
 
-def decode_min_sum(llr, bg, z, m, iterations, alpha=12, beta=0):
+def decode_min_sum(llr, bg, z, m, iterations, alpha=13, beta=1):
     return decode(llr, bg, z, m, iterations, lambda v2c: min_sum_update(v2c, alpha, beta))
 
 

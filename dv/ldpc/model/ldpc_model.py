@@ -90,8 +90,8 @@ class Header:
     f:        int = 0
     m:        int = 46
     max_iter: int = 8
-    alpha:    int = 12
-    beta:     int = 0
+    alpha:    int = 13
+    beta:     int = 1
     bg:       int = 1
     stop:     int = 0
     crc_sel:  int = 0
