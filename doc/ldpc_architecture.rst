@@ -233,7 +233,49 @@ reset ingress discards the rest of a job it was inside through its tlast,
 and egress holds a valid beat until it is taken and closes the packet with an
 aborted status beat.
 
-6. Measured figures
+6. Accuracy study
+=================
+
+The widths of the interface specification (channel 6, APP 8, V2C 8 and C2V 6
+bits) and the default alpha and beta were chosen with the reference model
+(``make ldpc-accuracy``). Every point decodes 400 blocks of random data with
+BPSK over AWGN at eight iterations, noise set from Eb/N0 with the rate
+K'/((kb + M - 2) Z), and the 10% block-error crossing is interpolated between
+points 0.1 dB apart. The floating-point min-sum decoder uses the same layered
+schedule with alpha/16 and beta/4 LLR. The sum-product decoder uses the same
+schedule.
+
+The first run, at alpha 12 and beta 0, missed the quantization target by
+0.07 dB (base graph 1) and 0.11 dB (base graph 2). APP of 9 bits and C2V of
+7 bits gave the same error rates at every point, so the loss comes from the
+rounding of the scaled magnitude, which at alpha 12 scales by more than 0.75.
+The sweep of the fixed-point decoder at base graph 1 below chose the default.
+
+=====  ===========  ===========
+alpha  beta 0 (dB)  beta 1 (dB)
+=====  ===========  ===========
+10     1.32         1.52
+11     1.29         1.31
+12     1.50         1.13
+13     1.56         1.09
+14     1.87         1.16
+=====  ===========  ===========
+
+The following table gives the crossings at the default alpha 13 and beta 1.
+
+=====================  ========  ==============  ==============  ============  ============
+Code                   Fixed     Float min-sum   Sum-product     Quantization  Algorithm
+=====================  ========  ==============  ==============  ============  ============
+BG1, Z = 384, M = 46   1.09 dB   1.06 dB         0.82 dB         0.03 dB       0.27 dB
+BG2, Z = 104, M = 42   0.99 dB   0.95 dB         0.62 dB         0.04 dB       0.37 dB
+=====================  ========  ==============  ==============  ============  ============
+
+The quantization loss is within 0.1 dB on both codes, and the algorithm loss
+at base graph 1 within 0.3 dB. Base graph 2 is reported only. Near 10% a
+point of 400 blocks holds about 40 block errors, so differences under about
+0.03 dB are not resolved.
+
+7. Measured figures
 ===================
 
 The figures of this block are collected in the README with the make target
