@@ -1,0 +1,187 @@
+==========================================
+Dziggetai-TDEC LDPC decoder verification
+==========================================
+
+The LDPC decoder is verified against one transaction-level reference model,
+written in NumPy from the interface specification by engineers who did not
+read the RTL. A job goes in, and the model returns the hard bits, the number
+of iterations run, the converged bit, the CRC verdict and the error code. The
+model, the NR LDPC encoder and the AWGN channel generate every test input at
+test time from fixed seeds. Where the model and the RTL disagree, the
+specification decides which one is fixed.
+
+1. Reference model
+==================
+
+The following table lists the model files in ``dv/ldpc/model``.
+
+======================  ===========================================================
+File                    Content
+======================  ===========================================================
+``nr_ldpc.py``          Base graphs from the project's data file with their
+                        structural check, lifting sets, encoder for both graphs,
+                        CRC24A, CRC24B and CRC16, BPSK over AWGN and LLR
+                        quantization
+``ldpc_model.py``       Header fields and error rules, input and output beats,
+                        the bit-exact layered decoder with the stop test, and the
+                        transaction model of a stream of jobs
+``ldpc_float.py``       Floating-point offset-normalized min-sum and layered
+                        sum-product decoders on the same schedule
+``ldpc_vectors.py``     Jobs and their input and expected output beats, written as
+                        the files the testbench reads
+``accuracy.py``         Block error rate study of the fixed-point model against
+                        both floating-point decoders (``make ldpc-accuracy``)
+``test_ldpc_model.py``  Self-checks, run by ``make ldpc-test-model``
+======================  ===========================================================
+
+The base graphs are typed from 3GPP TS 38.212, Tables 5.3.2-2 and 5.3.2-3,
+into ``dv/tests/fixtures/nr_ldpc_base_graphs.txt``. The check fails unless it
+finds 316 and 197 entries, the row degrees, the dual-diagonal core and the
+identity extension columns. The self-checks encode one Z of every set on both
+graphs and test every check of the lifted matrix, compare the CRCs with their
+known check values, exercise every header rule, decode noiseless blocks, test
+both halves of the stop test against a check-at-a-time scalar decoder, and
+compare the fixed-point and floating-point decoders at high SNR. The graph
+table generator also runs with ``--check``, which fails when the committed
+RTL table differs from what the data file and the search give.
+
+2. Testbenches
+==============
+
+All testbenches are module-based SystemVerilog with tasks and bus-functional
+models, and print one verdict line. ``dv/run_tests.py`` runs the lists
+``dv/tests/ldpc_units.txt`` and ``dv/tests/ldpc_tests.txt``. A test listed in
+``dv/tests/ldpc_known_issues.txt`` fails on a known design fault, is reported
+on every run and does not fail the run. The list is empty.
+
+2.1 Unit testbenches
+--------------------
+
+The following table lists the unit testbenches. Each takes its expected
+values from a reference written from the specification, never from the
+design.
+
+==============  ======================================  ==========================================
+Unit            Testbench                               Expected values
+==============  ======================================  ==========================================
+shift           ``dv/ldpc/shift/tb_dzg_ldpc_shift.sv``  Rotation loop in the testbench, every Z and
+                                                        delta at 8 and 12 lanes, random at 384 lanes
+                                                        of 8 bits and of 1 bit
+cnu             ``dv/ldpc/cnu/tb_dzg_ldpc_cnu.sv``      ``cnu_ref.py``: layered updates of random
+                                                        layers, two banks, speculative layers with
+                                                        both verdicts, every write at its cycle
+ctrl            ``dv/ldpc/ctrl/tb_dzg_ldpc_ctrl.sv``    Rotation and scoreboard model in the
+                                                        testbench, hazard rule, deltas, job order,
+                                                        and the cycles per block of both targets
+graph           ``dv/ldpc/graph/tb_dzg_ldpc_graph.sv``  Every edge of both graphs at all 51 lifting
+                                                        sizes, V mod Z in Python
+==============  ======================================  ==========================================
+
+2.2 Top-level tests
+-------------------
+
+The top-level testbench ``dv/ldpc/tb/tb_dzg_ldpc.sv`` reuses the turbo
+decoder's stream source with random gaps, sink with random backpressure,
+AXI4-Lite master and port checkers. Its scoreboard compares every output beat
+with the model, a cycle watchdog fails a hung run, and the register counters
+are checked at the end against the jobs' outcomes. The following table lists
+the tests.
+
+======================  ==========================================================
+Test                    Purpose
+======================  ==========================================================
+``bg1_z384_m46``        Base graph 1, Z = 384, M = 46, fixed iterations
+``bg2_z104_m42``        Base graph 2, Z = 104, M = 42, fixed iterations
+``z2_both``             Z = 2 on both graphs
+``sets``                One Z of every set on both graphs
+``m_range``             M = 4 and the largest M of each graph
+``max_filler``          The largest legal F
+``shifts``              Shifts of 0 and Z - 1 and rotations that wrap
+``one_iteration``       One iteration
+``packer_edges``        Z of 56 to 128, on both sides of the 64-bit beat
+``gaps_backpressure``   Input gaps 50%, output ready 30%
+``accuracy40``          20 blocks of each accuracy point at its 10% crossing
+``early_stop``          Stops at iteration 2 or later followed at once by another
+                        job, a codeword converging in iteration 1, a one-iteration
+                        job not converged with its CRC passing, a job that never
+                        converges
+``overlap``             Back-to-back jobs alternating graph, Z, alpha and beta with
+                        early stop on
+``throughput``          Base graph 1, Z = 384, M = 46, eight iterations, back to
+                        back, output ready 50%, at most 4,000 cycles per block
+``throughput_m4``       The same at M = 4, at most 1,000 cycles per block
+``input_rate``          Accepted input beats per cycle at Z = 384
+``bad_headers``         Every header error code and both length errors among good
+                        jobs
+``alt_stall``           Alternating large and small jobs with the output held
+                        until the input is refused
+``regs_access``         Register access types, SLVERR, W1C, clear_counters, under
+                        traffic
+``hard_reset``          Block reset in decoding, an input packet and an output
+                        packet, each followed by an access on every port
+``soft_reset_input``    Soft reset inside an input packet
+``soft_reset_output``   Soft reset inside an output packet
+``soft_reset_decode``   Soft reset while decoding
+``mixed``               Random mix of graphs, sizes, modes and CRCs
+``mixed_out_stall``     The mix with the output mostly stalled
+``mixed_in_starve``     The mix with the input mostly idle
+``*_random``            Two tests repeated from a random initial state
+``ldpc_sweep``          Cycles per block for every M of both graphs
+                        (``make ldpc-sweep``)
+======================  ==========================================================
+
+3. Assertions
+=============
+
+Concurrent assertions sit in checker modules bound to the units
+(``dv/ldpc/checkers``) and to the ports. The following table lists the main
+properties of each checker.
+
+==============  ==============================================================
+Checker         Properties
+==============  ==============================================================
+ingress         Stream rules, no accept in reset or for two cycles after it,
+                descriptor queue bounds, every column of a job written once
+                before its descriptor, loads only into free banks
+appmem          At most one reader and one writer per bank and cycle, no read
+                of a row written in the same cycle, read data against a shadow
+                copy of both banks
+graph           Shift below Z and equal to V mod Z, degrees, fixed latency
+ctrl            No issue of a column with a pending write, scoreboards empty at
+                job start, each edge issued and written or dropped once per
+                iteration, in-flight limits, job order and tags to egress
+shift           Range of Z and delta, latency, the rotated word
+cnu             V2C FIFO never overflows or underflows, record queue bound,
+                one write event per edge in issue order, verdict only for a
+                waiting speculative layer
+egress          Output held until accepted, one status beat per job in order,
+                banks freed once and in order, readout below kb
+regs            Handshakes, SLVERR offsets, W1C and clear rules, no header
+                accepted in reset
+==============  ==============================================================
+
+4. Formal
+=========
+
+``dv/ldpc/formal`` holds two SymbiYosys harnesses at Z_MAX = 4. The control
+harness wraps dzg_ldpc_ctrl with an abstract graph (or the real table) and an
+abstract check-node unit that returns write and layer events in issue order
+at the times the architecture allows. It proves the scoreboard rule, empty
+scoreboards at job start, each edge issued and written once per iteration,
+the in-flight limits and job order with tags. The check-node harness drives
+the whole dzg_ldpc_cnu from an abstract issuer within the control unit's
+limits and proves that the V2C FIFO never overflows or underflows.
+``make ldpc-formal`` runs the bounded and PDR tasks, and ``make
+ldpc-formal-ci`` the short bounded tasks. The results and depths are in the
+README.
+
+5. Mutants
+==========
+
+``dv/mutants/ldpc_mutants.csv`` holds 30 deliberate test bugs drawn once with
+``dv/mutants/draw.py --block ldpc`` on lines chosen by shuf across the units,
+15 in control logic and 15 in the datapath. Each is applied to a copy of the
+repository and run against its test by ``make ldpc-mutants``. Tests added for
+mutants that the drawn test did not kill are in
+``dv/mutants/ldpc_extra_tests.csv`` with their reasons. A waived row carries
+its reason in the table.
