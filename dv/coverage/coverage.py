@@ -5,6 +5,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import hashlib
 import os
 import re
@@ -15,15 +16,48 @@ import time
 import types
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-HERE = os.path.join(ROOT, 'dv', 'coverage')
 sys.path.insert(0, os.path.join(ROOT, 'dv'))
 import run_tests  # noqa: E402
 
-TOP_FILES = 'rtl/dzg_tdec.f,dv/macros/macros.f,dv/checkers/checkers.f,dv/tb/tb.f'
-COVER_FILE = 'dv/coverage/dzg_cover.sv'
-VLT_FILE = 'dv/coverage/dzg_coverage.vlt'
-EXCLUDE_FILE = os.path.join(HERE, 'exclusions.txt')
-SLOW_TESTS = ['halfiter_sweep']
+# The runner's nw is the build's Z_MAX for the LDPC decoder. With cover_all the
+# cover points are bound into the unit builds too, wherever their targets exist.
+BLOCKS = {
+    'tdec': {
+        'build':      'build/coverage',
+        'units':      'dv/tests/units.txt',
+        'tests':      'dv/tests/tests.txt',
+        'top_files':  'rtl/dzg_tdec.f,dv/macros/macros.f,dv/checkers/checkers.f,dv/tb/tb.f',
+        'recipes':    'dv/tests/recipes.py',
+        'known':      'dv/tests/known_issues.txt',
+        'nw':         32,
+        'cover_file': 'dv/coverage/dzg_cover.sv',
+        'cover_inst': ['u_tdec_cover.'],
+        'cover_all':  False,
+        'vlt_file':   'dv/coverage/dzg_coverage.vlt',
+        'exclusions': 'dv/coverage/exclusions.txt',
+        'slow':       ['halfiter_sweep'],
+        'rtl':        ['rtl/*'],
+    },
+    'ldpc': {
+        'build':      'build/ldpc-coverage',
+        'units':      'dv/tests/ldpc_units.txt',
+        'tests':      'dv/tests/ldpc_tests.txt',
+        'top_files':  'rtl/dzg_ldpc.f,dv/macros/macros.f,dv/ldpc/checkers/checkers.f,dv/ldpc/tb/tb.f',
+        'recipes':    'dv/tests/ldpc_recipes.py',
+        'known':      'dv/tests/ldpc_known_issues.txt',
+        'nw':         384,
+        'cover_file': 'dv/coverage/dzg_ldpc_cover.sv',
+        'cover_inst': ['u_ldpc_cover.', 'u_issue_cover.'],
+        'cover_all':  True,
+        'vlt_file':   'dv/coverage/dzg_ldpc_coverage.vlt',
+        'exclusions': 'dv/coverage/ldpc_exclusions.txt',
+        'slow':       ['ldpc_sweep'],
+        'rtl':        ['rtl/dzg_ldpc*.sv', 'rtl/dzg_ram_sp_wide.sv'],
+    },
+}
+
+# set from --block before any build or report
+BLOCK = BLOCKS['tdec']
 
 # The testbenches print their own verdict, so lint warnings are logged and not fatal.
 VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wall', '-Wno-fatal',
@@ -55,13 +89,15 @@ def build_key(top, file_words, build_options):
     return '%s_%s' % (top, hashlib.sha1(text.encode()).hexdigest()[:10])
 
 
-def build_one(key, top, file_words, build_options, args):
+def build_one(key, top, file_words, build_options, cover, longest, args):
     folder = os.path.join(args.build, 'obj', key)
     log = os.path.join(args.build, 'obj', key + '.log')
     os.makedirs(folder, exist_ok=True)
-    extra = [COVER_FILE] if 'dv/tb/tb.f' in file_words and os.path.exists(os.path.join(ROOT, COVER_FILE)) else []
+    extra = [BLOCK['cover_file']] if cover and os.path.exists(os.path.join(ROOT, BLOCK['cover_file'])) else []
+    # the top-level build is the longest, so it takes the make jobs of the whole run
+    make_jobs = args.jobs if longest and args.top_make_jobs else args.make_jobs
     command = VERILATOR + ['--top-module', top, '-Mdir', folder, '-o', 'Vsim',
-                           '-j', str(args.make_jobs), '-MAKEFLAGS', MAKE_FLAGS, VLT_FILE] + \
+                           '-j', str(make_jobs), '-MAKEFLAGS', MAKE_FLAGS, BLOCK['vlt_file']] + \
         build_options + file_words + extra
     start = time.time()
     with open(log, 'w') as handle:
@@ -81,7 +117,7 @@ def read_tests(args):
         tests.append({'name': row[0], 'top': row[1], 'files': row[2], 'recipe': row[3],
                       'seed': row[4], 'plusargs': row[5:], 'list': 'units'})
     for row in run_tests.read_table(os.path.join(ROOT, args.tests)):
-        tests.append({'name': row[0], 'top': 'tb', 'files': TOP_FILES, 'recipe': row[1],
+        tests.append({'name': row[0], 'top': 'tb', 'files': args.top_files, 'recipe': row[1],
                       'seed': row[2], 'plusargs': row[3:], 'list': 'top'})
     if args.only:
         tests = [test for test in tests if test['name'] in args.only]
@@ -114,8 +150,9 @@ def run_all(tests, args):
     here = os.path.relpath(os.path.abspath(__file__), ROOT)
     sim = '%s %s --exec %s {top} {seed} {folder} -- {files} +VECDIR={folder} +TEST={name}' % (
         sys.executable, here, args.build)
-    options = types.SimpleNamespace(sim=sim, nw=32, timeout=args.timeout, build=None)
-    known = run_tests.read_known(os.path.join(ROOT, 'dv/tests/known_issues.txt'))
+    options = types.SimpleNamespace(sim=sim, nw=BLOCK['nw'], timeout=args.timeout, build=None,
+                                    recipes=BLOCK['recipes'])
+    known = run_tests.read_known(os.path.join(ROOT, BLOCK['known']))
 
     def one(test):
         local = types.SimpleNamespace(**vars(options))
@@ -221,7 +258,9 @@ def excluded(point, regions):
 def summarize(points, regions):
     files = {}
     for point in points:
-        if not point['f'].startswith('rtl/') or point['t'] not in ('line', 'branch'):
+        if point['t'] not in ('line', 'branch'):
+            continue
+        if not any(fnmatch.fnmatch(point['f'], pattern) for pattern in BLOCK['rtl']):
             continue
         entry = files.setdefault(point['f'], {'lines': {}, 'branches': {}, 'excluded_lines': set(),
                                               'excluded_branches': 0})
@@ -284,8 +323,11 @@ def cover_points(points):
     for point in points:
         if point['t'] != 'user':
             continue
-        if point['f'] == COVER_FILE:
-            name = point.get('h', point['o']).split('u_tdec_cover.', 1)[-1].replace('__DOT__', '.')
+        if point['f'] == BLOCK['cover_file']:
+            name = point.get('h', point['o'])
+            for instance in BLOCK['cover_inst']:
+                name = name.split(instance, 1)[-1]
+            name = name.replace('__DOT__', '.')
             plan[name] = plan.get(name, 0) + point['count']
         else:
             name = '%s:%s %s' % (os.path.basename(point['f']), point['l'], point['o'])
@@ -330,19 +372,31 @@ def main():
     if len(sys.argv) > 1 and sys.argv[1] == '--exec':
         return exec_binary(sys.argv[2:])
 
+    global BLOCK
     parser = argparse.ArgumentParser()
-    parser.add_argument('--build', default='build/coverage')
-    parser.add_argument('--units', default='dv/tests/units.txt')
-    parser.add_argument('--tests', default='dv/tests/tests.txt')
+    parser.add_argument('--block', default='tdec', choices=sorted(BLOCKS),
+                        help='decoder whose lists, cover points and exclusions are used')
+    parser.add_argument('--build', help='build folder, the block\'s own by default')
+    parser.add_argument('--units', help='unit test list, the block\'s own by default')
+    parser.add_argument('--tests', help='top-level test list, the block\'s own by default')
+    parser.add_argument('--top-files', help='file lists of the top-level tests, the block\'s own by default')
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     parser.add_argument('--make-jobs', type=int, default=2)
+    parser.add_argument('--top-make-jobs', action='store_true',
+                        help='give the top-level build as many make jobs as --jobs')
     parser.add_argument('--timeout', type=int, default=900)
     parser.add_argument('--threshold', type=float, default=90.0)
     parser.add_argument('--only', nargs='*', default=[])
-    parser.add_argument('--skip', nargs='*', default=SLOW_TESTS)
+    parser.add_argument('--skip', nargs='*', help='tests left out, the block\'s slow ones by default')
     parser.add_argument('--no-build', action='store_true', help='run with the existing builds')
     parser.add_argument('--report-only', action='store_true', help='merge and report the existing data')
     args = parser.parse_args()
+    BLOCK = BLOCKS[args.block]
+    for name in ('build', 'units', 'tests', 'top_files'):
+        if getattr(args, name) is None:
+            setattr(args, name, BLOCK[name])
+    if args.skip is None:
+        args.skip = BLOCK['slow']
     args.build = os.path.abspath(os.path.join(ROOT, args.build))
     os.makedirs(args.build, exist_ok=True)
 
@@ -357,13 +411,15 @@ def main():
             file_words = split_files(test['files'])
             build_options, _ = split_options(test['plusargs'])
             key = build_key(test['top'], file_words, build_options)
-            builds.setdefault(key, (test['top'], file_words, build_options))
+            top_level = test['list'] == 'top'
+            builds.setdefault(key, (test['top'], file_words, build_options, top_level or BLOCK['cover_all'],
+                                    top_level))
         if args.no_build:
             builds = {}
         start = time.time()
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // args.make_jobs)) as pool:
             # the top-level build is the longest, so it starts first
-            order = sorted(builds, key=lambda key: 'dv/tb/tb.f' not in builds[key][1])
+            order = sorted(builds, key=lambda key: not builds[key][4])
             jobs = [pool.submit(build_one, key, *builds[key], args) for key in order]
             for job in concurrent.futures.as_completed(jobs):
                 key, ok, log, seconds = job.result()
@@ -388,7 +444,7 @@ def main():
 
     try:
         points = parse_dat(merged)
-        regions = locate_exclusions(read_exclusions(EXCLUDE_FILE))
+        regions = locate_exclusions(read_exclusions(os.path.join(ROOT, BLOCK['exclusions'])))
     except (OSError, ValueError) as problem:
         print('FAIL: %s' % problem)
         return 1
