@@ -172,9 +172,10 @@ LDPC_KNOWN       := dv/tests/ldpc_known_issues.txt
 LDPC_RUN_ARGS     = --known $(LDPC_KNOWN) --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' $(ONLY_ARGS)
 
 .PHONY: ldpc-ci ldpc-lint ldpc-test ldpc-test-model ldpc-test-units ldpc-test-top \
-        ldpc-sweep ldpc-elab ldpc-accuracy ldpc-accuracy-quick ldpc-table ldpc-mutants
+        ldpc-sweep ldpc-elab ldpc-accuracy ldpc-accuracy-quick ldpc-table ldpc-mutants \
+        ldpc-coverage
 
-ldpc-ci: ldpc-lint ldpc-test ldpc-elab ldpc-mutants
+ldpc-ci: ldpc-lint ldpc-test ldpc-elab ldpc-coverage ldpc-mutants
 
 ldpc-lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_ldpc -f $(LDPC_RTL_F) -f $(MACRO_F)
@@ -207,6 +208,9 @@ ldpc-sweep:
 ldpc-elab:
 	$(call ELAB_RUN,-f $(LDPC_RTL_F),dzg_ldpc)
 	$(call ELAB_RUN,-f $(LDPC_RTL_Z96_F),dzg_ldpc)
+
+ldpc-coverage:
+	$(PYTHON) dv/coverage/coverage.py --block ldpc --build $(BUILD)/ldpc-coverage --jobs $(JOBS) --top-make-jobs
 
 # =============================================================================
 # LDPC decoder, formal

@@ -989,12 +989,14 @@ module tb;
       int unsigned pairs;
       pairs = 0;
       for (int job = 1; job < u_scoreboard.status_cycles.size(); job++) begin
+        status_t earlier;
         status_t first;
         status_t second;
         longint  block;
-        first  = u_scoreboard.status_of(job - 1);
-        second = u_scoreboard.status_of(job);
-        if ((first.tag != second.tag) || ((job > 1) && (u_scoreboard.status_of(job - 2).tag == first.tag))) begin
+        earlier = u_scoreboard.status_of((job > 1) ? job - 2 : 0);
+        first   = u_scoreboard.status_of(job - 1);
+        second  = u_scoreboard.status_of(job);
+        if ((first.tag != second.tag) || ((job > 1) && (earlier.tag == first.tag))) begin
           continue;
         end
         block = u_scoreboard.status_cycles[job] - u_scoreboard.status_cycles[job-1];
