@@ -111,8 +111,11 @@ record is formed.
 =====  ======  ======  ========================================================
 Stage  Cycle   Unit    Work
 =====  ======  ======  ========================================================
-E0     t       ctrl    Scoreboard check and set, delta, APP read enable
-E1     t + 1   shift   APP word of the edge's bank, first shifter stage
+E0     t       ctrl    Scoreboard check and set, delta. The APP word of the
+                       edge is read, as requested in cycle t - 1
+E1     t + 1   shift   APP word of the edge's bank, first shifter stage. ctrl
+                       presents the edge tag early, and cnu sets up the C2V
+                       record port for the next cycle
 E2     t + 2   shift   Second shifter stage. cnu reads the layer's C2V record
                        for its first edge (not in iteration 1)
 E3     t + 3   cnu     Old C2V from the record on the macro output, V2C with
@@ -136,6 +139,17 @@ ctrl holds an edge at E0 when its column is pending in its bank, when 64
 edges are issued and not written (the V2C FIFO depth), or when the edge is a
 layer's last and three layers have formed or are forming their record without
 having finished their writes (the update record queue depth).
+
+The memory controls of the edge pipeline come from flops. ctrl decides in
+cycle t - 1, from the next state of the edge at the head of its queue, that
+the APP word of that edge is read in cycle t. The word is read in every cycle
+where the head is valid and its column is not pending, whether or not the
+edge issues, because a read that is not followed by an issue is never used
+and its column is not written in that cycle. ctrl also presents the tag of
+E1, which equals the E2 tag of the next cycle, so that cnu can register the
+address and enable of the C2V record port and the choice between a read and
+a buffered write. appmem registers the read request once for every 512 bits
+of the APP word.
 
 3.4 Edge order
 --------------
@@ -193,7 +207,7 @@ The following table gives the memories at Z_MAX = 384.
 Memory             Shape                        Wrapper and macro             Macros
 =================  ===========================  ============================  ========
 APP, two banks     68 x 3,072 each              dzg_ram_1r1w, 64 x 64         192
-C2V records        46 x 13,056                  dzg_ram_sp_wide, 64 x 256     51
+C2V records        46 x 13,440                  dzg_ram_sp_wide, 64 x 256     53
 V2C FIFO           64 x 3,456                   dzg_ram_1r1w, 64 x 64         54
 Hard-bit halves    2 x 22 x 384                 dzg_ram_1r1w                  see synthesis
 Rotation regs      2 x 68 x 9                   flops                         0
@@ -202,14 +216,22 @@ Update records     3 x 384 x 16                 flops                         0
 =================  ===========================  ============================  ========
 
 A C2V record holds per lane the scaled and offset min1 and min2 (5 bits each),
-the index of min1 (5 bits) and the sign of every V2C of the layer (19 bits).
+the index of min1 (5 bits), the sign of every V2C of the layer (19 bits) and
+the product of these signs (1 bit). The sign of an edge's old C2V is the
+product sign XOR the edge's own sign, which E3 selects by the edge index
+instead of reducing the other 18 signs.
 The record memory is single-ported. It is read once per layer at E2 of the
 layer's first edge, so that the record appears on the macro output at E3 and
 is held there for the whole layer, and written once per layer from a
 single-entry write buffer whenever no read is due. Layers have at least three
 edges, so consecutive reads are three cycles apart and the buffer empties
 before the next record is formed. The first iteration of a job reads no
-record.
+record. The port is set up one cycle ahead from the E1 tag and the next state
+of the write buffer, with a copy of its controls for every four macros.
+
+The V2C FIFO is read at the row of its head in every cycle where it holds an
+entry, so its read enable is a flop. That row is never the one being written,
+and the word is used only after the head issues at U0.
 
 The update side needs per lane only min1, min2, the index and the product of
 the signs, because the sign of each V2C comes back from the FIFO. Its queue of

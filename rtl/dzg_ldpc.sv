@@ -97,6 +97,9 @@ module dzg_ldpc
   logic            [ EDGE_W-1:0] graph_ctrl_deg;
 
   // edge pipeline
+  logic                          ctrl_appmem_early_valid;
+  logic                          ctrl_appmem_early_bank;
+  logic            [  COL_W-1:0] ctrl_appmem_early_col;
   logic                          ctrl_appmem_rd_valid;
   logic                          ctrl_appmem_rd_bank;
   logic            [  COL_W-1:0] ctrl_appmem_rd_col;
@@ -106,6 +109,8 @@ module dzg_ldpc
   logic            [    Z_W-1:0] ctrl_shift_z;
   logic                          shift_cnu_valid;
   logic            [ WORD_W-1:0] shift_cnu_data;
+  logic                          ctrl_cnu_early_valid;
+  ldpc_edge_t                    ctrl_cnu_early_edge;
   logic                          ctrl_cnu_valid;
   ldpc_edge_t                    ctrl_cnu_edge;
   ldpc_ctx_t                     ctrl_cnu_ctx              [2];
@@ -209,12 +214,17 @@ module dzg_ldpc
       .ctrl_graph_deg_bg      (ctrl_graph_deg_bg),
       .ctrl_graph_deg_layer   (ctrl_graph_deg_layer),
       .graph_ctrl_deg         (graph_ctrl_deg),
+      .ctrl_appmem_early_valid(ctrl_appmem_early_valid),
+      .ctrl_appmem_early_bank (ctrl_appmem_early_bank),
+      .ctrl_appmem_early_col  (ctrl_appmem_early_col),
       .ctrl_appmem_rd_valid   (ctrl_appmem_rd_valid),
       .ctrl_appmem_rd_bank    (ctrl_appmem_rd_bank),
       .ctrl_appmem_rd_col     (ctrl_appmem_rd_col),
       .ctrl_shift_valid       (ctrl_shift_valid),
       .ctrl_shift_delta       (ctrl_shift_delta),
       .ctrl_shift_z           (ctrl_shift_z),
+      .ctrl_cnu_early_valid   (ctrl_cnu_early_valid),
+      .ctrl_cnu_early_edge    (ctrl_cnu_early_edge),
       .ctrl_cnu_valid         (ctrl_cnu_valid),
       .ctrl_cnu_edge          (ctrl_cnu_edge),
       .ctrl_cnu_ctx           (ctrl_cnu_ctx),
@@ -254,6 +264,9 @@ module dzg_ldpc
       .ingress_appmem_wr_bank (ingress_appmem_wr_bank),
       .ingress_appmem_wr_col  (ingress_appmem_wr_col),
       .ingress_appmem_wr_data (ingress_appmem_wr_data),
+      .ctrl_appmem_early_valid(ctrl_appmem_early_valid),
+      .ctrl_appmem_early_bank (ctrl_appmem_early_bank),
+      .ctrl_appmem_early_col  (ctrl_appmem_early_col),
       .ctrl_appmem_rd_valid   (ctrl_appmem_rd_valid),
       .ctrl_appmem_rd_bank    (ctrl_appmem_rd_bank),
       .ctrl_appmem_rd_col     (ctrl_appmem_rd_col),
@@ -291,6 +304,8 @@ module dzg_ldpc
       .rst_n                 (rst_n),
       .shift_cnu_valid       (shift_cnu_valid),
       .shift_cnu_data        (shift_cnu_data),
+      .ctrl_cnu_early_valid  (ctrl_cnu_early_valid),
+      .ctrl_cnu_early_edge   (ctrl_cnu_early_edge),
       .ctrl_cnu_valid        (ctrl_cnu_valid),
       .ctrl_cnu_edge         (ctrl_cnu_edge),
       .ctrl_cnu_ctx          (ctrl_cnu_ctx),

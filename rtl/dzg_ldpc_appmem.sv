@@ -13,9 +13,15 @@ module dzg_ldpc_appmem
     input logic [ COL_W-1:0] ingress_appmem_wr_col,
     input logic [WORD_W-1:0] ingress_appmem_wr_data,
 
+    input  logic              ctrl_appmem_early_valid,
+    input  logic              ctrl_appmem_early_bank,
+    input  logic [ COL_W-1:0] ctrl_appmem_early_col,
     input  logic              ctrl_appmem_rd_valid,
     input  logic              ctrl_appmem_rd_bank,
+    // column of the issue, compared in the checker only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ COL_W-1:0] ctrl_appmem_rd_col,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [WORD_W-1:0] appmem_shift_rd_data,
 
     input logic              cnu_appmem_wr_valid,
@@ -30,58 +36,88 @@ module dzg_ldpc_appmem
 );
 
   localparam int Banks = 2;
+  localparam int TileWidth = 64;
+  localparam int GroupTiles = 8;
+  localparam int GroupW = GroupTiles * TileWidth;
+  localparam int Groups = (WORD_W + GroupW - 1) / GroupW;
 
   // ===========================================================================
-  // Port selection per bank
+  // Write port per bank
   // ===========================================================================
 
   // Loads and updates never meet on one bank, nor do the two readers, so each
   // port takes whichever request names its bank.
   logic [Banks-1:0]             ingress_wr_hit;
   logic [Banks-1:0]             cnu_wr_hit;
-  logic [Banks-1:0]             ctrl_rd_hit;
   logic [Banks-1:0]             egress_rd_hit;
 
   logic [Banks-1:0]             bank_wr_en;
   logic [Banks-1:0][ COL_W-1:0] bank_wr_col;
   logic [Banks-1:0][WORD_W-1:0] bank_wr_data;
-  logic [Banks-1:0]             bank_rd_en;
-  logic [Banks-1:0][ COL_W-1:0] bank_rd_col;
   logic [Banks-1:0][WORD_W-1:0] bank_rd_data;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       ingress_wr_hit[b] = ingress_appmem_wr_valid && (ingress_appmem_wr_bank == 1'(b));
       cnu_wr_hit[b]     = cnu_appmem_wr_valid && (cnu_appmem_wr_bank == 1'(b));
-      ctrl_rd_hit[b]    = ctrl_appmem_rd_valid && (ctrl_appmem_rd_bank == 1'(b));
       egress_rd_hit[b]  = egress_appmem_rd_valid && (egress_appmem_rd_bank == 1'(b));
 
       bank_wr_en[b]     = ingress_wr_hit[b] || cnu_wr_hit[b];
       bank_wr_col[b]    = cnu_wr_hit[b] ? cnu_appmem_wr_col : ingress_appmem_wr_col;
       bank_wr_data[b]   = cnu_wr_hit[b] ? cnu_appmem_wr_data : ingress_appmem_wr_data;
-
-      bank_rd_en[b]     = ctrl_rd_hit[b] || egress_rd_hit[b];
-      bank_rd_col[b]    = ctrl_rd_hit[b] ? ctrl_appmem_rd_col : egress_appmem_rd_col;
     end
   end
 
   // ===========================================================================
-  // Banks
+  // Banks, split in groups of macros
   // ===========================================================================
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    dzg_ram_1r1w #(
-        .DEPTH(APP_DEPTH),
-        .WIDTH(WORD_W)
-    ) u_ram (
-        .clk    (clk),
-        .rd_en  (bank_rd_en[b]),
-        .rd_addr(bank_rd_col[b]),
-        .rd_data(bank_rd_data[b]),
-        .wr_en  (bank_wr_en[b]),
-        .wr_addr(bank_wr_col[b]),
-        .wr_data(bank_wr_data[b])
-    );
+  // The ctrl read comes a cycle early and is registered once per group, so
+  // each copy drives the read controls of a few macros only.
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    localparam int Low = g * GroupW;
+    localparam int Width = (WORD_W - Low < GroupW) ? WORD_W - Low : GroupW;
+
+    // Kept apart so that synthesis does not merge the copies
+    (* keep *)logic             ctrl_rd_valid_q;
+    (* keep *)logic             ctrl_rd_bank_q;
+    (* keep *)logic [COL_W-1:0] ctrl_rd_col_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctrl_rd_valid_q <= 1'b0;
+      end else begin
+        ctrl_rd_valid_q <= ctrl_appmem_early_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      ctrl_rd_bank_q <= ctrl_appmem_early_bank;
+      ctrl_rd_col_q  <= ctrl_appmem_early_col;
+    end
+
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      logic             ctrl_rd_hit;
+      logic             rd_en;
+      logic [COL_W-1:0] rd_col;
+
+      assign ctrl_rd_hit = ctrl_rd_valid_q && (ctrl_rd_bank_q == 1'(b));
+      assign rd_en       = ctrl_rd_hit || egress_rd_hit[b];
+      assign rd_col      = ctrl_rd_hit ? ctrl_rd_col_q : egress_appmem_rd_col;
+
+      dzg_ram_1r1w #(
+          .DEPTH(APP_DEPTH),
+          .WIDTH(Width)
+      ) u_ram (
+          .clk    (clk),
+          .rd_en  (rd_en),
+          .rd_addr(rd_col),
+          .rd_data(bank_rd_data[b][Low+:Width]),
+          .wr_en  (bank_wr_en[b]),
+          .wr_addr(bank_wr_col[b]),
+          .wr_data(bank_wr_data[b][Low+:Width])
+      );
+    end
   end
 
   // ===========================================================================

@@ -9,6 +9,10 @@ module dzg_ldpc_cnu
     input  logic                         rst_n,
     input  logic                         shift_cnu_valid,
     input  logic            [WORD_W-1:0] shift_cnu_data,
+    input  logic                         ctrl_cnu_early_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ldpc_edge_t                   ctrl_cnu_early_edge,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         ctrl_cnu_valid,
     input  ldpc_edge_t                   ctrl_cnu_edge,
     input  ldpc_ctx_t                    ctrl_cnu_ctx          [2],
@@ -77,19 +81,19 @@ module dzg_ldpc_cnu
   // ===========================================================================
 
   dzg_ldpc_cnu_rec u_rec (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ctrl_cnu_valid          (ctrl_cnu_valid),
-      .ctrl_cnu_edge_first     (ctrl_cnu_edge.first),
-      .ctrl_cnu_edge_first_iter(ctrl_cnu_edge.first_iter),
-      .ctrl_cnu_edge_layer     (ctrl_cnu_edge.layer),
-      .v2c_all_layer_valid_e4  (v2c_all_layer_valid_e4),
-      .v2c_all_layer_row_e4    (v2c_all_layer_row_e4),
-      .v2c_all_layer_spec_e4   (v2c_all_layer_spec_e4),
-      .v2c_rec_wr_data_e4      (v2c_rec_wr_data_e4),
-      .upd_rec_verdict_known   (upd_rec_verdict_known),
-      .upd_rec_verdict_drop    (upd_rec_verdict_drop),
-      .rec_v2c_rd_data         (rec_v2c_rd_data)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_cnu_early_valid     (ctrl_cnu_early_valid),
+      .ctrl_cnu_early_first     (ctrl_cnu_early_edge.first),
+      .ctrl_cnu_early_first_iter(ctrl_cnu_early_edge.first_iter),
+      .ctrl_cnu_early_layer     (ctrl_cnu_early_edge.layer),
+      .v2c_all_layer_valid_e4   (v2c_all_layer_valid_e4),
+      .v2c_all_layer_row_e4     (v2c_all_layer_row_e4),
+      .v2c_all_layer_spec_e4    (v2c_all_layer_spec_e4),
+      .v2c_rec_wr_data_e4       (v2c_rec_wr_data_e4),
+      .upd_rec_verdict_known    (upd_rec_verdict_known),
+      .upd_rec_verdict_drop     (upd_rec_verdict_drop),
+      .rec_v2c_rd_data          (rec_v2c_rd_data)
   );
 
   // ===========================================================================

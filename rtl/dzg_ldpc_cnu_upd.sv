@@ -83,55 +83,125 @@ module dzg_ldpc_cnu_upd
 
   logic [FIFO_PTR_W-1:0] push_ptr_q;
   logic [FIFO_PTR_W-1:0] pop_ptr_q;
-  tag_t                  tag_q        [FIFO_DEPTH];
+  logic [FIFO_PTR_W-1:0] pop_ptr_next;
+  logic [FIFO_DEPTH-1:0] push_onehot_q;
+  logic [FIFO_DEPTH-1:0] pop_onehot_q;
+  tag_t                  tag_q         [FIFO_DEPTH];
+  tag_t                  push_tag;
+  tag_t                  head_q;
   tag_t                  head;
+  tag_t                  second;
   logic [    FIFO_W-1:0] fifo_rd_data;
   logic                  issue_u0;
 
+  assign push_tag = '{
+          bank: v2c_upd_push_edge_e3.bank,
+          col: v2c_upd_push_edge_e3.col,
+          shift: v2c_upd_push_edge_e3.shift,
+          index: v2c_upd_push_edge_e3.index,
+          last: v2c_upd_push_edge_e3.last,
+          spec: v2c_upd_push_edge_e3.spec
+      };
+
+  assign pop_ptr_next = issue_u0 ? pop_ptr_q + FIFO_PTR_W'(1) : pop_ptr_q;
+
+  // The pointers are also kept one-hot, which select tag entries without a
+  // decoder behind the issue.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_ptr_q <= '0;
+      push_ptr_q    <= '0;
+      push_onehot_q <= FIFO_DEPTH'(1);
     end else if (v2c_upd_push_valid_e3) begin
-      push_ptr_q <= push_ptr_q + FIFO_PTR_W'(1);
+      push_ptr_q    <= push_ptr_q + FIFO_PTR_W'(1);
+      push_onehot_q <= {push_onehot_q[FIFO_DEPTH-2:0], push_onehot_q[FIFO_DEPTH-1]};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_ptr_q <= '0;
+      pop_ptr_q    <= '0;
+      pop_onehot_q <= FIFO_DEPTH'(1);
     end else if (issue_u0) begin
-      pop_ptr_q <= pop_ptr_q + FIFO_PTR_W'(1);
+      pop_ptr_q    <= pop_ptr_next;
+      pop_onehot_q <= {pop_onehot_q[FIFO_DEPTH-2:0], pop_onehot_q[FIFO_DEPTH-1]};
     end
   end
 
   // One register per entry, so that synthesis keeps flops and no memory
   for (genvar entry = 0; entry < FIFO_DEPTH; entry++) begin : g_tag
     always_ff @(posedge clk) begin
-      if (v2c_upd_push_valid_e3 && (push_ptr_q == FIFO_PTR_W'(entry))) begin
-        tag_q[entry] <= '{
-            bank: v2c_upd_push_edge_e3.bank,
-            col: v2c_upd_push_edge_e3.col,
-            shift: v2c_upd_push_edge_e3.shift,
-            index: v2c_upd_push_edge_e3.index,
-            last: v2c_upd_push_edge_e3.last,
-            spec: v2c_upd_push_edge_e3.spec
-        };
+      if (v2c_upd_push_valid_e3 && push_onehot_q[entry]) begin
+        tag_q[entry] <= push_tag;
       end
     end
   end
 
-  assign head = tag_q[pop_ptr_q];
+  // Entry after the head
+  always_comb begin
+    second = '0;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      if (pop_onehot_q[(entry+FIFO_DEPTH-1)%FIFO_DEPTH]) second |= tag_q[entry];
+    end
+  end
+
+  // The head entry is held in a register of its own, so the issue decision
+  // reads flops. A push into the entry that becomes the head is passed on.
+  always_ff @(posedge clk) begin
+    if (v2c_upd_push_valid_e3 && (push_ptr_q == pop_ptr_next)) begin
+      head_q <= push_tag;
+    end else if (issue_u0) begin
+      head_q <= second;
+    end
+  end
+
+  assign head = head_q;
+
+  // ===========================================================================
+  // V2C FIFO memory
+  // ===========================================================================
+
+  // The macros read the head row in every cycle where the FIFO holds an
+  // entry, so the enable comes from a flop. Such a row is never the one being
+  // written, and the word is used only after an issue. The pointers to the
+  // macros are separate copies, kept apart from those of the logic.
+  logic [  FIFO_PTR_W:0] fill_q;
+  logic [  FIFO_PTR_W:0] fill_next;
+
+  (* keep *) logic                  fifo_rd_en_q;
+  (* keep *) logic [FIFO_PTR_W-1:0] fifo_rd_ptr_q;
+  (* keep *) logic [FIFO_PTR_W-1:0] fifo_wr_ptr_q;
+
+  assign fill_next = fill_q + (FIFO_PTR_W + 1)'(v2c_upd_push_valid_e3)
+      - (FIFO_PTR_W + 1)'(issue_u0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q        <= '0;
+      fifo_rd_en_q  <= 1'b0;
+      fifo_rd_ptr_q <= '0;
+      fifo_wr_ptr_q <= '0;
+    end else begin
+      fill_q       <= fill_next;
+      fifo_rd_en_q <= fill_next != '0;
+      if (issue_u0) begin
+        fifo_rd_ptr_q <= pop_ptr_next;
+      end
+      if (v2c_upd_push_valid_e3) begin
+        fifo_wr_ptr_q <= push_ptr_q + FIFO_PTR_W'(1);
+      end
+    end
+  end
 
   dzg_ram_1r1w #(
       .DEPTH(FIFO_DEPTH),
       .WIDTH(FIFO_W)
   ) u_fifo (
       .clk    (clk),
-      .rd_en  (issue_u0),
-      .rd_addr(pop_ptr_q),
+      .rd_en  (fifo_rd_en_q),
+      .rd_addr(fifo_rd_ptr_q),
       .rd_data(fifo_rd_data),
       .wr_en  (v2c_upd_push_valid_e3),
-      .wr_addr(push_ptr_q),
+      .wr_addr(fifo_wr_ptr_q),
       .wr_data(v2c_upd_push_data_e3)
   );
 

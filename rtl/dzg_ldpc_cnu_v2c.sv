@@ -28,6 +28,7 @@ module dzg_ldpc_cnu_v2c
   // ===========================================================================
 
   localparam logic [MAG_W-1:0] MagMax = MAG_W'(V2C_MAX);
+  localparam logic [V2C_W-1:0] V2cMin = V2C_W'(-V2C_MAX);
 
   // ===========================================================================
   // Scaled and offset magnitude
@@ -103,8 +104,8 @@ module dzg_ldpc_cnu_v2c
     assign rec = rec_v2c_rd_data[lane*REC_LANE_W+:REC_LANE_W];
     assign app = shift_cnu_data[lane*APP_W+:APP_W];
 
-    // old C2V, its sign the XOR of the other edges' signs
-    assign c2v_neg = !e3_edge_q.first_iter && (^(rec.signs & ~e3_onehot_q));
+    // old C2V, its sign the product sign without this edge's own
+    assign c2v_neg = !e3_edge_q.first_iter && (rec.sign ^ (|(rec.signs & e3_onehot_q)));
     assign c2v_mag = e3_edge_q.first_iter ? '0 : ((rec.idx == e3_edge_q.index) ? rec.m2 : rec.m1);
 
     dzg_ldpc_cnu_add u_v2c (
@@ -114,8 +115,12 @@ module dzg_ldpc_cnu_v2c
         .add_sum  (v2c)
     );
 
-    assign v2c_negated = -v2c[MAG_W-1:0];
-    assign mag         = v2c[V2C_W-1] ? v2c_negated : v2c[MAG_W-1:0];
+    // The negated sum is formed beside the sum, so the compares below wait
+    // for one carry chain only. A saturated or folded result reads -127.
+    assign v2c_negated = ~app[MAG_W-1:0] + (c2v_neg ? ~MAG_W'(c2v_mag) : MAG_W'(c2v_mag))
+        + MAG_W'(c2v_neg ? 2 : 1);
+    assign mag = !v2c[V2C_W-1] ? v2c[MAG_W-1:0]
+        : (v2c == V2cMin) ? MagMax : v2c_negated[MAG_W-1:0];
 
     // two smallest magnitudes, a tie moves min1 into min2
     always_comb begin
@@ -200,11 +205,12 @@ module dzg_ldpc_cnu_v2c
     assign rec.m2 = scale(min2_q[lane], e4_ctx.alpha, e4_ctx.beta);
     assign rec.idx = idx_q[lane];
     assign rec.signs = signs_q[lane];
+    assign rec.sign = ^signs_q[lane];
 
     assign upd.m1 = rec.m1;
     assign upd.m2 = rec.m2;
     assign upd.idx = rec.idx;
-    assign upd.sign = ^signs_q[lane];
+    assign upd.sign = rec.sign;
 
     assign v2c_rec_wr_data_e4[lane*REC_LANE_W+:REC_LANE_W] = rec;
     assign v2c_upd_rec_e4[lane*UPD_LANE_W+:UPD_LANE_W] = upd;

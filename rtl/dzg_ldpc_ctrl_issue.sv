@@ -31,12 +31,17 @@ module dzg_ldpc_ctrl_issue
     output logic [1:0]                     issue_job_idle,
     output logic [1:0][KB_MAX*SHIFT_W-1:0] issue_job_rot,
 
+    output logic                     ctrl_appmem_early_valid,
+    output logic                     ctrl_appmem_early_bank,
+    output logic       [  COL_W-1:0] ctrl_appmem_early_col,
     output logic                     ctrl_appmem_rd_valid,
     output logic                     ctrl_appmem_rd_bank,
     output logic       [  COL_W-1:0] ctrl_appmem_rd_col,
     output logic                     ctrl_shift_valid,
     output logic       [SHIFT_W-1:0] ctrl_shift_delta,
     output logic       [    Z_W-1:0] ctrl_shift_z,
+    output logic                     ctrl_cnu_early_valid,
+    output ldpc_edge_t               ctrl_cnu_early_edge,
     output logic                     ctrl_cnu_valid,
     output ldpc_edge_t               ctrl_cnu_edge,
     output logic                     ctrl_cnu_verdict_valid,
@@ -160,6 +165,35 @@ module dzg_ldpc_ctrl_issue
                       && (cnu_ctrl_write.col == head_edge_q.col);
     head_load       = fetch_issue_valid && (!head_valid_q || issue_e0) && !flush;
     issue_fetch_pop = head_load;
+  end
+
+  // ===========================================================================
+  // APP read a cycle ahead
+  // ===========================================================================
+
+  // The head's APP word is read in every cycle where the head is valid and
+  // its column is not pending, whether or not it issues. A read without an
+  // issue is never used, and a column that is not pending is not written in
+  // that cycle. The request is formed from the next state of the head, so
+  // appmem can drive the macros from flops.
+  logic head_valid_next;
+  logic head_pending_next;
+
+  always_comb begin
+    if (flush) begin
+      head_valid_next = 1'b0;
+    end else if (head_load) begin
+      head_valid_next = 1'b1;
+    end else if (issue_e0) begin
+      head_valid_next = 1'b0;
+    end else begin
+      head_valid_next = head_valid_q;
+    end
+    head_pending_next = head_load ? front_pending : (head_pending_q && !head_write_hit);
+
+    ctrl_appmem_early_valid = head_valid_next && !head_pending_next;
+    ctrl_appmem_early_bank  = head_load ? fetch_issue_edge.bank : head_edge_q.bank;
+    ctrl_appmem_early_col   = head_load ? fetch_issue_edge.col : head_edge_q.col;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -400,10 +434,12 @@ module dzg_ldpc_ctrl_issue
     end
   end
 
-  assign ctrl_shift_valid = shift_valid_q;
-  assign ctrl_shift_delta = delta_e1_q;
-  assign ctrl_shift_z     = z_e1_q;
-  assign ctrl_cnu_valid   = cnu_valid_q;
-  assign ctrl_cnu_edge    = edge_e2_q;
+  assign ctrl_shift_valid     = shift_valid_q;
+  assign ctrl_shift_delta     = delta_e1_q;
+  assign ctrl_shift_z         = z_e1_q;
+  assign ctrl_cnu_early_valid = shift_valid_q;
+  assign ctrl_cnu_early_edge  = edge_e1_q;
+  assign ctrl_cnu_valid       = cnu_valid_q;
+  assign ctrl_cnu_edge        = edge_e2_q;
 
 endmodule

@@ -83,8 +83,9 @@ package dzg_ldpc_pkg;
   localparam int WORD_W      = Z_MAX * APP_W;
   localparam int APP_DEPTH   = COLS;
 
-  // C2V record per lane: min1, min2, min1 index, one V2C sign per edge
-  localparam int REC_LANE_W  = 2 * C2V_MAG_W + EDGE_W + DEG_MAX;
+  // C2V record per lane: min1, min2, min1 index, one V2C sign per edge and
+  // the sign of their product
+  localparam int REC_LANE_W  = 2 * C2V_MAG_W + EDGE_W + DEG_MAX + 1;
   localparam int REC_W       = Z_MAX * REC_LANE_W;
   localparam int REC_DEPTH   = LAYERS_MAX;
 
@@ -268,6 +269,7 @@ package dzg_ldpc_pkg;
   // ===========================================================================
 
   typedef struct packed {
+    logic                 sign;
     logic [DEG_MAX-1:0]   signs;
     logic [EDGE_W-1:0]    idx;
     logic [C2V_MAG_W-1:0] m2;

@@ -18,7 +18,7 @@ module dzg_ram_sp_wide #(
   // Macro shape
   // ===========================================================================
 
-  // The C2V records are 46 x 13,056 at Z_MAX = 384, which takes 51 macros in
+  // The C2V records are 46 x 13,440 at Z_MAX = 384, which takes 53 macros in
   // one row. Rows past DEPTH and bits past WIDTH are idle.
   localparam int TileDepth = 64;
   localparam int TileWidth = 256;

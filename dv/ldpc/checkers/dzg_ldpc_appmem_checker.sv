@@ -15,6 +15,9 @@ module dzg_ldpc_appmem_checker
     input logic              ctrl_appmem_rd_bank,
     input logic [ COL_W-1:0] ctrl_appmem_rd_col,
     input logic [WORD_W-1:0] appmem_shift_rd_data,
+    input logic              macro_rd_valid,
+    input logic              macro_rd_bank,
+    input logic [ COL_W-1:0] macro_rd_col,
     input logic              cnu_appmem_wr_valid,
     input logic              cnu_appmem_wr_bank,
     input logic [ COL_W-1:0] cnu_appmem_wr_col,
@@ -47,11 +50,18 @@ module dzg_ldpc_appmem_checker
         (ingress_appmem_wr_bank == cnu_appmem_wr_bank)))
   else $error("appmem: ingress and cnu write bank %0d in one cycle", cnu_appmem_wr_bank);
 
+  // The macros read for ctrl also in cycles where the edge does not issue
   a_one_reader :
   assert property (@(posedge clk) disable iff (!checks_on)
-      !(ctrl_appmem_rd_valid && egress_appmem_rd_valid &&
-        (ctrl_appmem_rd_bank == egress_appmem_rd_bank)))
-  else $error("appmem: ctrl and egress read bank %0d in one cycle", ctrl_appmem_rd_bank);
+      !(macro_rd_valid && egress_appmem_rd_valid && (macro_rd_bank == egress_appmem_rd_bank)))
+  else $error("appmem: ctrl and egress read bank %0d in one cycle", macro_rd_bank);
+
+  a_issue_read :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      ctrl_appmem_rd_valid |-> macro_rd_valid && (macro_rd_bank == ctrl_appmem_rd_bank)
+                               && (macro_rd_col == ctrl_appmem_rd_col))
+  else $error("appmem: issue of bank %0d col %0d without its macro read", ctrl_appmem_rd_bank,
+              ctrl_appmem_rd_col);
 
   // ===========================================================================
   // Addresses
@@ -92,10 +102,9 @@ module dzg_ldpc_appmem_checker
 
   a_ctrl_not_written :
   assert property (@(posedge clk) disable iff (!checks_on)
-      !(ctrl_appmem_rd_valid && wr_valid && (ctrl_appmem_rd_bank == wr_bank) &&
-        (ctrl_appmem_rd_col == wr_col)))
+      !(macro_rd_valid && wr_valid && (macro_rd_bank == wr_bank) && (macro_rd_col == wr_col)))
   else $error("appmem: ctrl reads column %0d of bank %0d while it is written",
-              ctrl_appmem_rd_col, ctrl_appmem_rd_bank);
+              macro_rd_col, macro_rd_bank);
 
   a_egress_not_written :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -174,6 +183,9 @@ bind dzg_ldpc_appmem dzg_ldpc_appmem_checker u_appmem_checker (
     .ctrl_appmem_rd_bank    (ctrl_appmem_rd_bank),
     .ctrl_appmem_rd_col     (ctrl_appmem_rd_col),
     .appmem_shift_rd_data   (appmem_shift_rd_data),
+    .macro_rd_valid         (g_group[0].ctrl_rd_valid_q),
+    .macro_rd_bank          (g_group[0].ctrl_rd_bank_q),
+    .macro_rd_col           (g_group[0].ctrl_rd_col_q),
     .cnu_appmem_wr_valid    (cnu_appmem_wr_valid),
     .cnu_appmem_wr_bank     (cnu_appmem_wr_bank),
     .cnu_appmem_wr_col      (cnu_appmem_wr_col),

@@ -10,6 +10,8 @@ module dzg_ldpc_cnu_checker
     input logic                          clk,
     input logic                          rst_n,
     input logic                          shift_cnu_valid,
+    input logic                          ctrl_cnu_early_valid,
+    input ldpc_edge_t                    ctrl_cnu_early_edge,
     input logic                          ctrl_cnu_valid,
     input ldpc_edge_t                    ctrl_cnu_edge,
     input logic                          ctrl_cnu_verdict_valid,
@@ -99,6 +101,14 @@ module dzg_ldpc_cnu_checker
   a_shift_with_tag :
   assert property (@(posedge clk) disable iff (!rst_n) shift_cnu_valid == e3_valid);
 
+  // The early tag is the E2 tag of the next cycle
+  a_early_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_cnu_valid == $past(
+      ctrl_cnu_early_valid
+  ) && !(ctrl_cnu_valid && (ctrl_cnu_edge != $past(
+      ctrl_cnu_early_edge
+  ))));
+
   a_wr_with_event :
   assert property (@(posedge clk) disable iff (!rst_n) cnu_appmem_wr_valid |-> cnu_ctrl_write_valid);
 
@@ -170,6 +180,8 @@ bind dzg_ldpc_cnu dzg_ldpc_cnu_checker u_cnu_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .shift_cnu_valid       (shift_cnu_valid),
+    .ctrl_cnu_early_valid  (ctrl_cnu_early_valid),
+    .ctrl_cnu_early_edge   (ctrl_cnu_early_edge),
     .ctrl_cnu_valid        (ctrl_cnu_valid),
     .ctrl_cnu_edge         (ctrl_cnu_edge),
     .ctrl_cnu_verdict_valid(ctrl_cnu_verdict_valid),

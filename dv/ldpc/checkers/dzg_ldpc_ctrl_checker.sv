@@ -17,12 +17,17 @@ module dzg_ldpc_ctrl_checker
     input logic                                         ctrl_ingress_desc_ready,
     input ldpc_desc_t                                   ingress_ctrl_desc,
     input logic                                         graph_ctrl_valid,
+    input logic                                         ctrl_appmem_early_valid,
+    input logic                                         ctrl_appmem_early_bank,
+    input logic            [    COL_W-1:0]              ctrl_appmem_early_col,
     input logic                                         ctrl_appmem_rd_valid,
     input logic                                         ctrl_appmem_rd_bank,
     input logic            [    COL_W-1:0]              ctrl_appmem_rd_col,
     input logic                                         ctrl_shift_valid,
     input logic            [  SHIFT_W-1:0]              ctrl_shift_delta,
     input logic            [      Z_W-1:0]              ctrl_shift_z,
+    input logic                                         ctrl_cnu_early_valid,
+    input ldpc_edge_t                                   ctrl_cnu_early_edge,
     input logic                                         ctrl_cnu_valid,
     input ldpc_edge_t                                   ctrl_cnu_edge,
     input logic                                         ctrl_cnu_verdict_valid,
@@ -285,6 +290,32 @@ module dzg_ldpc_ctrl_checker
 
   f_e1_follows_e0 :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_shift_valid == issue_hist_q[0])
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  // The early tag is the E2 tag of the next cycle
+  a_early_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_cnu_valid == $past(
+      ctrl_cnu_early_valid
+  ) && !(ctrl_cnu_valid && (ctrl_cnu_edge != $past(
+      ctrl_cnu_early_edge
+  ))))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  // Every issue reads the APP word that was requested a cycle earlier
+  a_early_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_appmem_rd_valid |-> $past(
+      ctrl_appmem_early_valid
+  ) && (ctrl_appmem_rd_bank == $past(
+      ctrl_appmem_early_bank
+  )) && (ctrl_appmem_rd_col == $past(
+      ctrl_appmem_early_col
+  )))
   else begin
     failures++;
     $error("%m");

@@ -13,6 +13,8 @@ module tb;
   logic                         rst_n = 1'b0;
   logic                         shift_cnu_valid = 1'b0;
   logic            [WORD_W-1:0] shift_cnu_data = '0;
+  logic                         ctrl_cnu_early_valid = 1'b0;
+  ldpc_edge_t                   ctrl_cnu_early_edge = '0;
   logic                         ctrl_cnu_valid = 1'b0;
   ldpc_edge_t                   ctrl_cnu_edge = '0;
   ldpc_ctx_t                    ctrl_cnu_ctx                  [2];
@@ -39,6 +41,8 @@ module tb;
       .rst_n                 (rst_n),
       .shift_cnu_valid       (shift_cnu_valid),
       .shift_cnu_data        (shift_cnu_data),
+      .ctrl_cnu_early_valid  (ctrl_cnu_early_valid),
+      .ctrl_cnu_early_edge   (ctrl_cnu_early_edge),
       .ctrl_cnu_valid        (ctrl_cnu_valid),
       .ctrl_cnu_edge         (ctrl_cnu_edge),
       .ctrl_cnu_ctx          (ctrl_cnu_ctx),
@@ -238,6 +242,7 @@ module tb;
 
   int                job_next = 0;
   int                e0_next = 0;
+  int                e1_next = 0;
   int                e2_next = 0;
   int                e3_next = 0;
   int                verdict_next = 0;
@@ -281,6 +286,26 @@ module tb;
       end
       e0_word.push_back(word);
       e0_next++;
+    end
+
+    // E1: early edge tag
+    ctrl_cnu_early_valid <= 1'b0;
+    if (e1_next < edges.size() && edges[e1_next].t + 1 == cycle) begin
+      edge_t e;
+      e = edges[e1_next];
+      ctrl_cnu_early_valid <= 1'b1;
+      ctrl_cnu_early_edge <= '{
+          bank: e.bank[0],
+          layer: LAYER_W'(e.layer),
+          index: EDGE_W'(e.index),
+          col: COL_W'(e.col),
+          shift: SHIFT_W'(e.shift),
+          first: e.first[0],
+          last: e.last[0],
+          first_iter: e.first_iter[0],
+          spec: e.spec[0]
+      };
+      e1_next++;
     end
 
     // E2: edge tag
@@ -410,16 +435,18 @@ module tb;
       layer_count++;
     end
 
-    // C2V record writes, by row and order
-    if (dut.u_rec.u_ram.en && dut.u_rec.u_ram.we) begin
+    // C2V record writes, by row and order, at the first group of macros
+    if (dut.u_rec.g_group[0].u_ram.en && dut.u_rec.g_group[0].u_ram.we) begin
       if (records.size() == 0) begin
-        fail($sformatf("C2V record write of row %0d beyond the expected ones", dut.u_rec.u_ram.addr
+        fail($sformatf(
+             "C2V record write of row %0d beyond the expected ones", dut.u_rec.g_group[0].u_ram.addr
              ));
       end else begin
         int row;
         row = records.pop_front();
-        if (int'(dut.u_rec.u_ram.addr) != row) begin
-          fail($sformatf("C2V record write of row %0d, expected row %0d", dut.u_rec.u_ram.addr, row
+        if (int'(dut.u_rec.g_group[0].u_ram.addr) != row) begin
+          fail($sformatf(
+               "C2V record write of row %0d, expected row %0d", dut.u_rec.g_group[0].u_ram.addr, row
                ));
         end
       end

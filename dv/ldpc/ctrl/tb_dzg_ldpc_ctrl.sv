@@ -26,12 +26,17 @@ module tb;
   logic                          deg_bg;
   logic            [LAYER_W-1:0] deg_layer;
   logic            [ EDGE_W-1:0] deg;
+  logic                          early_rd_valid;
+  logic                          early_rd_bank;
+  logic            [  COL_W-1:0] early_rd_col;
   logic                          rd_valid;
   logic                          rd_bank;
   logic            [  COL_W-1:0] rd_col;
   logic                          shift_valid;
   logic            [SHIFT_W-1:0] shift_delta;
   logic            [    Z_W-1:0] shift_z;
+  logic                          early_cnu_valid;
+  ldpc_edge_t                    early_cnu_edge;
   logic                          cnu_valid;
   ldpc_edge_t                    cnu_edge;
   ldpc_ctx_t                     cnu_ctx[2];
@@ -62,12 +67,17 @@ module tb;
       .ctrl_graph_deg_bg      (deg_bg),
       .ctrl_graph_deg_layer   (deg_layer),
       .graph_ctrl_deg         (deg),
+      .ctrl_appmem_early_valid(early_rd_valid),
+      .ctrl_appmem_early_bank (early_rd_bank),
+      .ctrl_appmem_early_col  (early_rd_col),
       .ctrl_appmem_rd_valid   (rd_valid),
       .ctrl_appmem_rd_bank    (rd_bank),
       .ctrl_appmem_rd_col     (rd_col),
       .ctrl_shift_valid       (shift_valid),
       .ctrl_shift_delta       (shift_delta),
       .ctrl_shift_z           (shift_z),
+      .ctrl_cnu_early_valid   (early_cnu_valid),
+      .ctrl_cnu_early_edge    (early_cnu_edge),
       .ctrl_cnu_valid         (cnu_valid),
       .ctrl_cnu_edge          (cnu_edge),
       .ctrl_cnu_ctx           (cnu_ctx),
@@ -470,6 +480,33 @@ module tb;
     next_job(1);
   endtask
 
+  // Early outputs of the previous cycle
+  logic                   early_rd_valid_q = 1'b0;
+  logic                   early_rd_bank_q = 1'b0;
+  logic       [COL_W-1:0] early_rd_col_q = '0;
+  logic                   early_cnu_valid_q = 1'b0;
+  ldpc_edge_t             early_cnu_edge_q = '0;
+
+  always @(posedge clk) begin
+    early_rd_valid_q  <= early_rd_valid;
+    early_rd_bank_q   <= early_rd_bank;
+    early_rd_col_q    <= early_rd_col;
+    early_cnu_valid_q <= early_cnu_valid;
+    early_cnu_edge_q  <= early_cnu_edge;
+  end
+
+  task automatic check_early();
+    if (rd_valid && !(early_rd_valid_q && (rd_bank == early_rd_bank_q)
+                      && (rd_col == early_rd_col_q))) begin
+      fail($sformatf("issue of bank %0d col %0d without the early read", rd_bank, rd_col));
+    end
+    if (cnu_valid != early_cnu_valid_q) begin
+      fail($sformatf("E2 valid %0d after early valid %0d", cnu_valid, early_cnu_valid_q));
+    end else if (cnu_valid && (cnu_edge != early_cnu_edge_q)) begin
+      fail($sformatf("E2 edge %p after early edge %p", cnu_edge, early_cnu_edge_q));
+    end
+  endtask
+
   task automatic check_e1_e2();
     if (shift_valid) begin
       e1_delta_q.push_back(shift_delta);
@@ -763,6 +800,7 @@ module tb;
       take_verdict();
       check_issue();
       check_e1_e2();
+      check_early();
       take_events();
       check_stop();
       take_egress();
