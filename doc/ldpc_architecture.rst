@@ -209,17 +209,20 @@ Memory             Shape                        Wrapper and macro             Ma
 APP, two banks     68 x 3,072 each              dzg_ram_1r1w, 64 x 64         192
 C2V records        46 x 13,440                  dzg_ram_sp_wide, 64 x 256     53
 V2C FIFO           64 x 3,456                   dzg_ram_1r1w, 64 x 64         54
-Hard-bit halves    2 x 22 x 384                 dzg_ram_1r1w                  see synthesis
+Hard-bit halves    64 x 384 (two halves of 22)  dzg_ram_1r1w, 64 x 64         6
 Rotation regs      2 x 68 x 9                   flops                         0
 Scoreboards        2 x 68                       flops                         0
 Update records     3 x 384 x 16                 flops                         0
 =================  ===========================  ============================  ========
+
+At Z_MAX = 96 the same memories take 48, 14, 14 and 2 macros.
 
 A C2V record holds per lane the scaled and offset min1 and min2 (5 bits each),
 the index of min1 (5 bits), the sign of every V2C of the layer (19 bits) and
 the product of these signs (1 bit). The sign of an edge's old C2V is the
 product sign XOR the edge's own sign, which E3 selects by the edge index
 instead of reducing the other 18 signs.
+
 The record memory is single-ported. It is read once per layer at E2 of the
 layer's first edge, so that the record appears on the macro output at E3 and
 is held there for the whole layer, and written once per layer from a
