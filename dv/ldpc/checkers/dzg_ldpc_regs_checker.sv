@@ -27,7 +27,6 @@ module dzg_ldpc_regs_checker
     input ldpc_status_t egress_regs_status,
     input logic         aw_held_q,
     input logic         w_held_q,
-    input logic         write_commit,
     input logic         write_err_status,
     input logic         clear_counters,
     input logic         datapath_alive_q,
@@ -219,9 +218,6 @@ module dzg_ldpc_regs_checker
   c_soft_reset :
   cover property (@(posedge clk) disable iff (!hard_rst_n) regs_all_soft_reset);
 
-  c_commit :
-  cover property (@(posedge clk) disable iff (!hard_rst_n) write_commit && s_axil_wvalid);
-
 endmodule
 
 bind dzg_ldpc_regs dzg_ldpc_regs_checker u_regs_checker (
@@ -247,7 +243,6 @@ bind dzg_ldpc_regs dzg_ldpc_regs_checker u_regs_checker (
     .egress_regs_status       (egress_regs_status),
     .aw_held_q                (aw_held_q),
     .w_held_q                 (w_held_q),
-    .write_commit             (write_commit),
     .write_err_status         (write_err_status),
     .clear_counters           (clear_counters),
     .datapath_alive_q         (datapath_alive_q),
