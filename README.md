@@ -1,12 +1,24 @@
 # Dziggetai-TDEC
 
-Dziggetai-TDEC is an LTE turbo decoder for code blocks of 40 to 6,144 bits.
+Dziggetai-TDEC holds two channel decoders for a multi-mode 4G/5G small-cell
+and O-RAN baseband SoC, each usable alone: the LTE turbo decoder `dzg_tdec`
+and the 5G NR LDPC decoder `dzg_ldpc`. Both take jobs on a 128-bit
+AXI4-Stream port, return hard bits and a status beat on a 64-bit AXI4-Stream
+port, and have a 32-bit AXI4-Lite register port. The design is hand-written
+SystemVerilog for one 384 MHz clock in ASAP7.
+
+The test command is `make ci`, which runs the checks of both blocks (the
+turbo decoder's under Running below, the LDPC decoder's as `ldpc-ci`). The
+tools behind each step, and their versions, are listed in
+`tools/README.rst`, and their command lines live in `tools/`.
+
+## Turbo decoder
+
+`dzg_tdec` is an LTE turbo decoder for code blocks of 40 to 6,144 bits.
 Up to 32 SISO workers decode the sub-blocks of a block in lock step, reaching
 an in-place extrinsic memory through a pipelined 32 x 32 crossbar that also
-performs the QPP interleaving. Jobs arrive on a 128-bit AXI4-Stream port and
-leave as hard bits and a status beat on a 64-bit AXI4-Stream port. A 32-bit
-AXI4-Lite port holds the CRC polynomials, error status and counters. The
-design is hand-written SystemVerilog for one 384 MHz clock in ASAP7.
+performs the QPP interleaving. A 32-bit AXI4-Lite port holds the CRC
+polynomials, error status and counters.
 
 This is release 1.0. Every feature below is built and tested at the top
 level, and no data corruption or hang is known. The measured results and the
@@ -35,7 +47,7 @@ known issues follow.
              +-------------+                           +-------------+
 ```
 
-## Features
+### Features
 
 - Every K that is a multiple of 8 from 40 to 6,144, with 1 to 32 workers
   chosen per block, filler bits and per-block QPP coefficients f1 and f2.
@@ -57,7 +69,7 @@ known issues follow.
 - AXI4-Lite registers with soft reset, two CRC polynomials, sticky error
   status and job counters. The C register header is `sw/dzg_tdec_regs.h`.
 
-## Documents
+### Documents
 
 | Document | Content |
 |---|---|
@@ -66,9 +78,9 @@ known issues follow.
 | `doc/design_review.rst` | Review findings and the tests that cover them |
 | `doc/verification_plan.rst` | Model, testbenches, assertions, coverage, formal, mutants, sign-off runs |
 
-## Running
+### Running
 
-The test command is `make ci`. It runs `lint`, `test`, `elab`, `coverage`,
+For this block `make ci` runs `lint`, `test`, `elab`, `coverage`,
 `formal-ci` and `mutants`. The other targets run outside CI. `ONLY="name ..."`
 runs a subset of `test-top` or `test-units`.
 
@@ -88,10 +100,7 @@ runs a subset of `test-top` or `test-units`.
 | `make equiv` | Equivalence of the routed 8-worker netlist to the RTL, unit by unit |
 | `make gls` | A top-level test and a reset check on the synthesized 8-worker netlist |
 
-The tools behind each step, and their versions, are listed in
-`tools/README.rst`, and their command lines live in `tools/`.
-
-## Measured results
+### Measured results
 
 The following table lists the measured figures against the targets. Every
 figure was measured on the RTL of this release with the make target named.
@@ -119,7 +128,7 @@ schedule gives 0.146 dB with one worker, 0.179 dB with 8 and 0.205 dB with
 gave 0.464 dB with 32 workers. The architecture, section 3.6, has the whole
 study.
 
-## Release 1.0
+### Release 1.0
 
 The following were run on the RTL of this release: `make ci` on a clean
 clone (lint, test, elab, coverage, formal-ci and mutants, 29 minutes on 8
@@ -130,7 +139,7 @@ build is synthesized and timed but not laid out, as the layout is specified
 at eight workers. The routed netlist is proved equivalent but not
 simulated; the gate-level test runs on the synthesized netlist.
 
-## Known issues
+### Known issues
 
 - The accuracy target is met with a small margin. Near 10% BLER a point of
   400 blocks holds about 40 block errors, so figures that differ by less
@@ -162,3 +171,130 @@ simulated; the gate-level test runs on the synthesized netlist.
 - The NII store has no testbench of its own and is checked by its assertions
   and the top-level tests. The in-loop CRC testbench builds the write-step
   stream from the step contract instead of running the scheduler.
+
+## LDPC decoder
+
+`dzg_ldpc` is a layered 5G NR LDPC decoder with offset-normalized min-sum. It
+decodes either base graph of 3GPP TS 38.212 at any of the 51 lifting sizes up
+to the build parameter Z_MAX (384 for the product), chosen per job with the
+number of layers, fillers, iterations, scaling and offset. One circulant of
+Z_MAX lanes passes the datapath per cycle. Columns are stored in the rotation
+of the layer that last wrote them, so one shifter on the read side serves
+every edge, and a pending-write scoreboard per bank is the only hazard rule.
+
+The block is under development. Every feature of its interface
+specification is built and tested at the top level against the model. It has
+not been through layout, equivalence or gate-level simulation, and the known
+issues below list what is open.
+
+```
+                 descriptor                     edge stream
+   s_axis --> ingress -------> ctrl <-------------------- graph
+    128 b        |             |  ^  delta, tag             (table, V mod Z)
+                 | columns     |  |  write and layer events
+                 v             v  |
+              appmem ------> shift ------> cnu ---------+
+              2 banks  read   Z_MAX lanes   V2C, min,    |
+              68 x Z_MAX                    record, FIFO |
+                 ^   ^                      update       |
+                 |   +------------------ APP writes -----+
+                 |  sign bits
+                 +--------> egress ------> m_axis  64 b
+                            rotator, halves, packer, CRC
+
+   s_axil <--> regs (identification, control, soft reset, counters)
+```
+
+### Features
+
+- Base graph 1 (M = 4 to 46 layers) and base graph 2 (M = 4 to 42), every
+  lifting size of the standard up to Z_MAX, fillers, per-job alpha in
+  sixteenths and offset beta, 1 to 31 iterations, with the arithmetic fixed
+  to the bit in the interface specification.
+- Layered schedule with the edge order of every layer searched by a
+  generator that simulates the edge pipeline. The constant table is
+  generated by `rtl/gen/dzg_ldpc_graph_gen.py` from the base graphs in
+  `dv/tests/fixtures/nr_ldpc_base_graphs.txt`.
+- Syndrome early stop with a speculative first layer of the next iteration,
+  whose writes are dropped on stop, and a converged bit in every status beat.
+- Two APP banks, so the next job loads while the current one decodes and
+  its first edges follow the last edges of the previous job. Two hard-bit
+  halves, so output backpressure does not stall decoding.
+- CRC24A, CRC24B or CRC16 check of the output bits, header and length checks
+  with error codes, jobs in order with their tags.
+- AXI4-Lite registers with soft reset, sticky error status and job,
+  iteration, non-converged and CRC-failure counters. The C register header
+  is `sw/dzg_ldpc_regs.h`.
+
+### Documents
+
+| Document | Content |
+|---|---|
+| `doc/ldpc_interface.rst` | Ports, stream formats, registers, errors, decoding arithmetic |
+| `doc/ldpc_architecture.rst` | Units, edge pipeline, rotation, early stop, memories, accuracy study |
+| `doc/ldpc_design_review.rst` | Review findings and the tests that cover them |
+| `doc/ldpc_verification_plan.rst` | Model, testbenches, assertions, formal, mutants |
+
+### Running
+
+`make ldpc-ci` runs `ldpc-lint`, `ldpc-test`, `ldpc-elab`, `ldpc-coverage`
+and `ldpc-mutants`, and `make ci` includes it. The other targets run outside
+CI. `ONLY="name ..."` runs a subset of `ldpc-test-top` or `ldpc-test-units`.
+
+| Target | What it runs |
+|---|---|
+| `make ldpc-lint` | Verilator `-Wall` and slang on the Z_MAX = 384 and 96 builds |
+| `make ldpc-test` | Table and model self-checks, unit testbenches and top-level tests |
+| `make ldpc-elab` | Elaboration with latch, loop and driver checks on both builds |
+| `make ldpc-coverage` | Line, branch and cover-point coverage in Verilator |
+| `make ldpc-mutants` | The 30 mutants of `dv/mutants/ldpc_mutants.csv` against their tests |
+| `make ldpc-sweep` | Cycles per block for every M of both graphs |
+| `make ldpc-formal`, `make ldpc-formal-ci` | Proofs of the control and check-node units |
+| `make ldpc-accuracy` | The accuracy study of the reference model |
+| `make ldpc-synth`, `make ldpc-synth-z96` | Synthesis and timing at Z_MAX = 384 and 96 |
+
+### Measured results
+
+The following table lists the measured figures against the block's targets.
+Every figure was measured on the RTL of this repository with the make target
+named.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Base graph 1, Z = 384, M = 46, 8 iterations, back to back, output ready 50% | 4,000 cycles per block | 3,331 cycles per block on average, 3,354 at most (974 Mbps of information) | `make ldpc-test-top` (`throughput`) |
+| Base graph 1, Z = 384, M = 4, same conditions | 1,000 cycles per block | 794.7 on average, 814 at most | `make ldpc-test-top` (`throughput_m4`) |
+| Input rate, Z = 384 | one beat per cycle | 1.00 beat per cycle | `make ldpc-test-top` (`input_rate`) |
+| Cycles per block at 8 iterations, every M of both graphs | reported | base graph 1: 790 (M = 4) to 3,350 (M = 46); base graph 2: 402 (M = 4) to 2,287 (M = 42) | `make ldpc-sweep` |
+| Quantization loss at 10% BLER, default alpha 13 and beta 1 | 0.1 dB | 0.03 dB (base graph 1, Z = 384, M = 46), 0.04 dB (base graph 2, Z = 104, M = 42) | `make ldpc-accuracy` |
+| Loss against layered sum-product at 10% BLER | 0.3 dB at base graph 1 | 0.27 dB (base graph 2: 0.37 dB, reported) | `make ldpc-accuracy` |
+| RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make ldpc-test-top` (`accuracy40`) |
+| Line and branch coverage of the RTL | 90% | 100% of 1,499 lines, 99.6% of 488 branches after 5 listed exclusions, 50 of 50 plan cover points | `make ldpc-coverage` |
+| Synthesis, Z_MAX = 384, slow corner, 384 MHz | no negative slack | 460,356 cells and 305 macros, +8 ps with the layout estimate, -96.8 ps with ideal clocks | `make ldpc-synth` |
+| Synthesis, Z_MAX = 96, slow corner, 384 MHz | no negative slack | 135,687 cells and 78 macros, +47 ps with the layout estimate, +211 ps with ideal clocks | `make ldpc-synth-z96` |
+
+The accuracy study, with the sweep that chose alpha and beta, is in the
+architecture, section 6. The cycles per block of the sweep equal those that
+the table generator predicts from the pipeline's timing rules.
+
+### Known issues
+
+- Synthesis at Z_MAX = 384 meets the clock by the layout estimate with only
+  +8 ps. With ideal clocks four groups of ends fail by up to 96.8 ps: the E3
+  accumulation of the check-node unit (min1, min2 and the index, where the
+  edge index fans out to 384 lanes) and the read-select flop of the V2C
+  FIFO's RAM wrapper. Two attempts were made (the first run at -3,009 ps,
+  then the repair of the memory controls and of the E3 sign). The layout is
+  specified at Z_MAX = 96 and has not been run.
+- Layout, routed timing, equivalence of the routed netlist and gate-level
+  simulation have not been run for this block.
+- ctrl handles a stop verdict that arrives before the speculative layer's
+  first edge issues by skipping the layer. With the present timing the last
+  write of an iteration releases that edge no later than the verdict, so
+  this order does not occur in any test, and its handling is not exercised.
+- The layer and edge in-flight limits are reached in the control unit's own
+  testbench only, never at the top level.
+- The register port is exercised only by the reused AXI4-Lite master, which
+  waits for each response, so overlapping write transactions are not tested.
+- The input rate of one beat per cycle is measured at Z = 384 only.
+- The searched edge order of base graph 2 runs 13% to 17% above a simple
+  per-iteration bound. No better order was found.
