@@ -21,7 +21,7 @@ include tools/synth.mk
 .PHONY: ci lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv coverage clean
 
 # per-landing checks of both blocks; synthesis, layout and the long proofs run outside it
-ci: lint test elab coverage formal-ci mutants
+ci: lint test elab coverage formal-ci mutants ldpc-ci
 
 # =============================================================================
 # Lint
