@@ -160,7 +160,27 @@ regs            Handshakes, SLVERR offsets, W1C and clear rules, no header
                 accepted in reset
 ==============  ==============================================================
 
-4. Formal
+4. Coverage
+===========
+
+``make ldpc-coverage`` builds the unit testbenches and the top-level
+testbench in Verilator with line and branch coverage and runs every test of
+both lists except the sweep, all at Z_MAX = 384. It counts the LDPC decoder's
+own RTL files, not the turbo decoder's leaves. The cover points of this plan
+are in ``dv/coverage/dzg_ldpc_cover.sv``: every header error code and both
+length errors, the aborted status, both graphs and every CRC, Z below 16, at
+or above 64 and at Z_MAX, early stop in the first iteration and later, the
+speculative layer committed and dropped, two banks in flight, scoreboard
+stalls, the layer and edge limits, descriptors waiting, the output held in a
+soft reset and both hard-bit halves full. Exclusions are listed with their
+reasons in ``dv/coverage/ldpc_exclusions.txt``. The run fails below 90% of
+lines or branches or with a cover point not hit.
+
+A verdict that arrives before the speculative layer's first edge issues has
+no cover point, because the last write of an iteration releases that edge no
+later than the verdict is registered.
+
+5. Formal
 =========
 
 ``dv/ldpc/formal`` holds two SymbiYosys harnesses at Z_MAX = 4. The control
@@ -175,7 +195,7 @@ limits and proves that the V2C FIFO never overflows or underflows.
 ldpc-formal-ci`` the short bounded tasks. The results and depths are in the
 README.
 
-5. Mutants
+6. Mutants
 ==========
 
 ``dv/mutants/ldpc_mutants.csv`` holds 30 deliberate test bugs drawn once with
