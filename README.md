@@ -268,7 +268,7 @@ named.
 | Quantization loss at 10% BLER, default alpha 13 and beta 1 | 0.1 dB | 0.03 dB (base graph 1, Z = 384, M = 46), 0.04 dB (base graph 2, Z = 104, M = 42) | `make ldpc-accuracy` |
 | Loss against layered sum-product at 10% BLER | 0.3 dB at base graph 1 | 0.27 dB (base graph 2: 0.37 dB, reported) | `make ldpc-accuracy` |
 | RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make ldpc-test-top` (`accuracy40`) |
-| Line and branch coverage of the RTL | 90% | 100% of 1,499 lines, 99.6% of 488 branches after 5 listed exclusions, 50 of 50 plan cover points | `make ldpc-coverage` |
+| Line and branch coverage of the RTL | 90% | 100% of 1,499 lines, 99.6% of 488 branches after 6 listed exclusions, 50 of 50 plan cover points | `make ldpc-coverage` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 29 killed, 1 waived as equivalent (M20) | `make ldpc-mutants` |
 | Synthesis, Z_MAX = 384, slow corner, 384 MHz | no negative slack | 460,356 cells and 305 macros, +8 ps with the layout estimate, -96.8 ps with ideal clocks | `make ldpc-synth` |
 | Synthesis, Z_MAX = 96, slow corner, 384 MHz | no negative slack | 135,687 cells and 78 macros, +47 ps with the layout estimate, +211 ps with ideal clocks | `make ldpc-synth-z96` |
