@@ -175,7 +175,7 @@ LDPC_RUN_ARGS     = --known $(LDPC_KNOWN) --jobs $(JOBS) --sim '$(SIM_TEMPLATE)'
         ldpc-sweep ldpc-elab ldpc-accuracy ldpc-accuracy-quick ldpc-table ldpc-mutants \
         ldpc-coverage
 
-ldpc-ci: ldpc-lint ldpc-test ldpc-elab ldpc-coverage ldpc-mutants
+ldpc-ci: ldpc-lint ldpc-test ldpc-elab ldpc-coverage ldpc-formal-ci ldpc-mutants
 
 ldpc-lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_ldpc -f $(LDPC_RTL_F) -f $(MACRO_F)
@@ -217,8 +217,8 @@ ldpc-coverage:
 # =============================================================================
 
 LDPC_FORMAL_BUILD := $(BUILD)/ldpc-formal
-LDPC_CTRL_TASKS   := abs_bmc abs_pdr real_bmc abs_cover
-LDPC_CNU_TASKS    := bmc_full pdr cover
+LDPC_CTRL_TASKS   := abs_bmc real_ci abs_cover
+LDPC_CNU_TASKS    := bmc_full
 
 .PHONY: ldpc-formal ldpc-formal-ci
 

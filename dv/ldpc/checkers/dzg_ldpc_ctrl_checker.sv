@@ -321,6 +321,18 @@ module dzg_ldpc_ctrl_checker
     $error("%m");
   end
 
+  // The APP row read in a cycle is never pending, so no write lands on it
+  a_early_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_appmem_early_valid |=> !pending_q[$past(
+      ctrl_appmem_early_bank
+  )][$past(
+      ctrl_appmem_early_col
+  )])
+  else begin
+    failures++;
+    $error("%m");
+  end
+
   f_graph_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(side_valid_q[GRAPH_LAT-1] && !graph_ctrl_valid))

@@ -37,6 +37,8 @@ module dzg_ldpc_cnu_formal
   // Unit under proof
   // ===========================================================================
 
+  logic                         ctrl_cnu_early_valid;
+  ldpc_edge_t                   ctrl_cnu_early_edge;
   logic                         ctrl_cnu_valid;
   ldpc_edge_t                   ctrl_cnu_edge;
   ldpc_ctx_t                    ctrl_cnu_ctx          [2];
@@ -59,6 +61,8 @@ module dzg_ldpc_cnu_formal
       .rst_n                 (rst_n),
       .shift_cnu_valid       (shift_cnu_valid),
       .shift_cnu_data        (free_shift_data),
+      .ctrl_cnu_early_valid  (ctrl_cnu_early_valid),
+      .ctrl_cnu_early_edge   (ctrl_cnu_early_edge),
       .ctrl_cnu_valid        (ctrl_cnu_valid),
       .ctrl_cnu_edge         (ctrl_cnu_edge),
       .ctrl_cnu_ctx          (ctrl_cnu_ctx),
@@ -187,7 +191,9 @@ module dzg_ldpc_cnu_formal
     end
   end
 
-  assign shift_cnu_valid = valid_e3_q;
+  assign ctrl_cnu_early_valid = valid_e1_q;
+  assign ctrl_cnu_early_edge  = edge_e1_q;
+  assign shift_cnu_valid      = valid_e3_q;
 
   // ===========================================================================
   // Verdict
@@ -371,6 +377,62 @@ module dzg_ldpc_cnu_formal
                               && !u_cnu.u_rec.wb_write && !u_cnu.u_rec.wb_cancel);
     read_not_pending_ok   = !(u_cnu.u_rec.rd_req && u_cnu.u_rec.wb_valid_q
                               && (u_cnu.u_rec.rd_row == u_cnu.u_rec.wb_row_q));
+  end
+
+  // ===========================================================================
+  // Induction helpers
+  // ===========================================================================
+
+  // Edges and layers are counted stage by stage from E1 to U2, and the FIFO
+  // window is summed from the tag registers themselves.
+  logic                  stage_last_e1;
+  logic                  stage_last_e2;
+  logic                  stage_last_e3;
+  logic                  u1_last;
+  logic [FIFO_CNT_W-1:0] fill;
+  logic [FIFO_CNT_W-1:0] window_lasts;
+  int                    edges_staged;
+  int                    layers_staged;
+
+  always_comb begin
+    stage_last_e1 = valid_e1_q && edge_e1_q.last;
+    stage_last_e2 = ctrl_cnu_valid && ctrl_cnu_edge.last;
+    stage_last_e3 = u_cnu.u_v2c.e3_valid_q && u_cnu.u_v2c.e3_edge_q.last;
+    u1_last       = u1_valid && u_cnu.u_upd.u1_tag_q.last;
+    fill          = u_cnu.u_upd.fill_q;
+
+    window_lasts = '0;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      logic [FIFO_PTR_W-1:0] age;
+      age = FIFO_PTR_W'(entry) - u_cnu.u_upd.pop_ptr_q;
+      if (FIFO_CNT_W'(age) < fill) window_lasts += FIFO_CNT_W'(u_cnu.u_upd.tag_q[entry].last);
+    end
+
+    edges_staged  = 32'(valid_e1_q) + 32'(ctrl_cnu_valid) + 32'(u_cnu.u_v2c.e3_valid_q)
+                    + 32'(fill) + 32'(u1_valid) + 32'(cnu_ctrl_write_valid);
+    layers_staged = 32'(stage_last_e1) + 32'(stage_last_e2) + 32'(stage_last_e3)
+                    + 32'(layer_formed) + 32'(queue_count_q) + 32'(cnu_ctrl_layer_valid);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      f_edges_bound : assert (32'(edges_inflight_q) <= EDGES_INFLIGHT);
+      f_layers_bound : assert (32'(layers_inflight_q) <= LAYERS_INFLIGHT);
+      f_edges_staged : assert (edges_staged == 32'(edges_inflight_q));
+      f_layers_staged : assert (layers_staged == 32'(layers_inflight_q));
+      f_fill_count : assert (fill == fifo_count_q);
+      f_push_onehot : assert (u_cnu.u_upd.push_onehot_q == FIFO_DEPTH'(1) << u_cnu.u_upd.push_ptr_q);
+      f_pop_onehot : assert (u_cnu.u_upd.pop_onehot_q == FIFO_DEPTH'(1) << u_cnu.u_upd.pop_ptr_q);
+      f_head_copy : assert ((fill == '0)
+                            || (u_cnu.u_upd.head_q == u_cnu.u_upd.tag_q[u_cnu.u_upd.pop_ptr_q]));
+      f_window_lasts : assert (32'(window_lasts) == 32'(avail) + 32'(layer_formed));
+      f_queue_avail : assert (32'(queue_count_q) == 32'(avail) + 32'(u1_last));
+      f_u1_has_record : assert (!(u1_valid && !u1_last && (avail == '0)));
+      f_u2_has_record : assert (!(cnu_ctrl_write_valid && !cnu_ctrl_layer_valid
+                                  && (queue_count_q == '0)));
+      f_records_ahead : assert (32'(records_ahead_q) == 32'(queue_count_q)
+                                + 32'(cnu_ctrl_layer_valid));
+    end
   end
 
   // ===========================================================================

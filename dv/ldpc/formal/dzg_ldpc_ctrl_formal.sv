@@ -5,10 +5,11 @@
 module dzg_ldpc_ctrl_formal
   import dzg_ldpc_pkg::*;
 #(
-    parameter bit GRAPH_REAL = 1'b0,
-    parameter int M_LIMIT    = 4,
-    parameter int ITER_LIMIT = 2,
-    parameter int DEG_LIMIT  = 4
+    parameter bit GRAPH_REAL   = 1'b0,
+    parameter int M_LIMIT      = 4,
+    parameter int ITER_LIMIT   = 2,
+    parameter int DEG_LIMIT    = 4,
+    parameter int FLIGHT_DEPTH = 16
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -31,7 +32,6 @@ module dzg_ldpc_ctrl_formal
   // Constants
   // ===========================================================================
 
-  localparam int FLIGHT_DEPTH = EDGES_INFLIGHT;
   localparam int FLIGHT_PTR_W = $clog2(FLIGHT_DEPTH);
   localparam int FLIGHT_CNT_W = FLIGHT_PTR_W + 1;
   localparam int SHADOW_DEPTH = 4;
@@ -55,6 +55,9 @@ module dzg_ldpc_ctrl_formal
   logic                         ctrl_graph_deg_bg;
   logic           [LAYER_W-1:0] ctrl_graph_deg_layer;
   logic           [ EDGE_W-1:0] graph_ctrl_deg;
+  logic                         ctrl_appmem_early_valid;
+  logic                         ctrl_appmem_early_bank;
+  logic           [  COL_W-1:0] ctrl_appmem_early_col;
   logic                         ctrl_appmem_rd_valid;
   logic                         ctrl_appmem_rd_bank;
   logic           [  COL_W-1:0] ctrl_appmem_rd_col;
@@ -64,6 +67,8 @@ module dzg_ldpc_ctrl_formal
   logic           [    Z_W-1:0] ctrl_shift_z;
   ldpc_ctx_t                    ctrl_cnu_ctx          [2];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                         ctrl_cnu_early_valid;
+  ldpc_edge_t                   ctrl_cnu_early_edge;
   logic                         ctrl_cnu_valid;
   ldpc_edge_t                   ctrl_cnu_edge;
   logic                         ctrl_cnu_verdict_valid;
@@ -90,12 +95,17 @@ module dzg_ldpc_ctrl_formal
       .ctrl_graph_deg_bg      (ctrl_graph_deg_bg),
       .ctrl_graph_deg_layer   (ctrl_graph_deg_layer),
       .graph_ctrl_deg         (graph_ctrl_deg),
+      .ctrl_appmem_early_valid(ctrl_appmem_early_valid),
+      .ctrl_appmem_early_bank (ctrl_appmem_early_bank),
+      .ctrl_appmem_early_col  (ctrl_appmem_early_col),
       .ctrl_appmem_rd_valid   (ctrl_appmem_rd_valid),
       .ctrl_appmem_rd_bank    (ctrl_appmem_rd_bank),
       .ctrl_appmem_rd_col     (ctrl_appmem_rd_col),
       .ctrl_shift_valid       (ctrl_shift_valid),
       .ctrl_shift_delta       (ctrl_shift_delta),
       .ctrl_shift_z           (ctrl_shift_z),
+      .ctrl_cnu_early_valid   (ctrl_cnu_early_valid),
+      .ctrl_cnu_early_edge    (ctrl_cnu_early_edge),
       .ctrl_cnu_valid         (ctrl_cnu_valid),
       .ctrl_cnu_edge          (ctrl_cnu_edge),
       .ctrl_cnu_ctx           (ctrl_cnu_ctx),
@@ -226,7 +236,15 @@ module dzg_ldpc_ctrl_formal
     end
   end
 
-  if (GRAPH_REAL) begin : g_real
+  // Valid stages and the column range of the lookups in flight, for the
+  // induction helpers
+  if (GRAPH_REAL) begin : g_graph
+    logic [GRAPH_LAT-1:0] stages_valid;
+    logic                 stages_cols_ok;
+
+    assign stages_valid   = '1;
+    assign stages_cols_ok = 1'b1;
+
     dzg_ldpc_graph u_graph (
         .clk                 (clk),
         .rst_n               (rst_n),
@@ -239,12 +257,22 @@ module dzg_ldpc_ctrl_formal
         .ctrl_graph_deg_layer(ctrl_graph_deg_layer),
         .graph_ctrl_deg      (graph_ctrl_deg)
     );
-  end else begin : g_abstract
+  end else begin : g_graph
     // Columns and shifts are free at every lookup. Only the degree, which
     // fixes the last flag, has to agree between lookups.
     logic       [GRAPH_LAT-1:0] valid_q;
     ldpc_edge_t [GRAPH_LAT-1:0] edge_q;
     ldpc_edge_t                 lookup;
+    logic       [GRAPH_LAT-1:0] stages_valid;
+    logic                       stages_cols_ok;
+
+    always_comb begin
+      stages_valid   = valid_q;
+      stages_cols_ok = 1'b1;
+      for (int stage = 0; stage < GRAPH_LAT; stage++) begin
+        if (valid_q[stage] && (32'(edge_q[stage].col) >= KB_BG1 + M_LIMIT)) stages_cols_ok = 1'b0;
+      end
+    end
 
     always_comb begin
       lookup       = ctrl_graph_edge;
@@ -492,6 +520,11 @@ module dzg_ldpc_ctrl_formal
   logic [  COL_W-1:0] write_col_hist_q;
   logic               egress_hold_q;
   ldpc_job_end_t      egress_job_q;
+  logic               early_read_hist_q;
+  logic               early_bank_hist_q;
+  logic [  COL_W-1:0] early_col_hist_q;
+  logic               early_tag_hist_q;
+  ldpc_edge_t         early_edge_hist_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -503,6 +536,11 @@ module dzg_ldpc_ctrl_formal
       write_col_hist_q  <= '0;
       egress_hold_q     <= 1'b0;
       egress_job_q      <= '0;
+      early_read_hist_q <= 1'b0;
+      early_bank_hist_q <= 1'b0;
+      early_col_hist_q  <= '0;
+      early_tag_hist_q  <= 1'b0;
+      early_edge_hist_q <= '0;
     end else begin
       issue_hist_q      <= ctrl_appmem_rd_valid;
       issue_bank_hist_q <= ctrl_appmem_rd_bank;
@@ -512,6 +550,11 @@ module dzg_ldpc_ctrl_formal
       write_col_hist_q  <= cnu_ctrl_write.col;
       egress_hold_q     <= ctrl_egress_valid && !free_egress_ready;
       egress_job_q      <= ctrl_egress_job;
+      early_read_hist_q <= ctrl_appmem_early_valid;
+      early_bank_hist_q <= ctrl_appmem_early_bank;
+      early_col_hist_q  <= ctrl_appmem_early_col;
+      early_tag_hist_q  <= ctrl_cnu_early_valid;
+      early_edge_hist_q <= ctrl_cnu_early_edge;
     end
   end
 
@@ -555,6 +598,9 @@ module dzg_ldpc_ctrl_formal
   logic write_was_pending_ok;
   logic write_clears_pending_ok;
   logic pending_count_ok;
+  logic early_read_ok;
+  logic early_read_free_ok;
+  logic early_tag_ok;
   logic start_empty_ok;
   logic accept_free_ok;
   logic edge_seq_ok;
@@ -597,6 +643,14 @@ module dzg_ldpc_ctrl_formal
                                 && !pending[cnu_ctrl_write.bank][cnu_ctrl_write.col]);
     write_clears_pending_ok = !(write_hist_q && pending[write_bank_hist_q][write_col_hist_q]);
     pending_count_ok        = pending_ones == (EDGE_CNT_W + 1)'(edges_inflight);
+
+    // requests a cycle ahead
+    early_read_ok      = !(ctrl_appmem_rd_valid
+                           && !(early_read_hist_q && (early_bank_hist_q == ctrl_appmem_rd_bank)
+                                && (early_col_hist_q == ctrl_appmem_rd_col)));
+    early_read_free_ok = !(early_read_hist_q && pending[early_bank_hist_q][early_col_hist_q]);
+    early_tag_ok       = (ctrl_cnu_valid == early_tag_hist_q)
+                         && !(ctrl_cnu_valid && (ctrl_cnu_edge != early_edge_hist_q));
 
     // job start
     start_empty_ok = !(u_ctrl.issue_job_valid && u_ctrl.issue_job_first
@@ -677,6 +731,98 @@ module dzg_ldpc_ctrl_formal
   end
 
   // ===========================================================================
+  // Induction helpers
+  // ===========================================================================
+
+  // The edges in flight are those at E1, at E2 and in the abstract cnu. Each
+  // holds the pending bit of its column, and no two share one.
+  localparam int HELD        = FLIGHT_DEPTH + 2;
+  localparam int FETCH_DEPTH = 8;
+  localparam int FETCH_PTR_W = 3;
+  localparam int FETCH_CNT_W = 4;
+
+  logic       [HELD-1:0] held_valid;
+  ldpc_edge_t [HELD-1:0] held_edge;
+  logic                  held_pending_ok;
+  logic                  held_distinct_ok;
+  logic                  head_pending_ok;
+  logic                  early_history_ok;
+  logic                  edges_full_flag_ok;
+  logic                  cols_in_range_ok;
+
+  always_comb begin
+    held_valid = '0;
+    held_edge  = '0;
+    for (int entry = 0; entry < FLIGHT_DEPTH; entry++) begin
+      logic [FLIGHT_PTR_W-1:0] age;
+      age                   = FLIGHT_PTR_W'(entry) - flight_rd_q;
+      held_valid[entry]     = FLIGHT_CNT_W'(age) < flight_count_q;
+      held_edge[entry].bank = flight_q[entry].bank;
+      held_edge[entry].col  = flight_q[entry].col;
+    end
+    held_valid[FLIGHT_DEPTH]     = u_ctrl.u_issue.shift_valid_q;
+    held_edge[FLIGHT_DEPTH]      = u_ctrl.u_issue.edge_e1_q;
+    held_valid[FLIGHT_DEPTH + 1] = u_ctrl.u_issue.cnu_valid_q;
+    held_edge[FLIGHT_DEPTH + 1]  = u_ctrl.u_issue.edge_e2_q;
+
+    held_pending_ok  = 1'b1;
+    held_distinct_ok = 1'b1;
+    for (int i = 0; i < HELD; i++) begin
+      if (held_valid[i] && ((32'(held_edge[i].col) >= COLS)
+                            || !pending[held_edge[i].bank][held_edge[i].col])) begin
+        held_pending_ok = 1'b0;
+      end
+      for (int j = i + 1; j < HELD; j++) begin
+        if (held_valid[i] && held_valid[j] && (held_edge[i].bank == held_edge[j].bank)
+            && (held_edge[i].col == held_edge[j].col)) begin
+          held_distinct_ok = 1'b0;
+        end
+      end
+    end
+
+    cols_in_range_ok = !(u_ctrl.u_issue.head_valid_q
+                         && (32'(u_ctrl.u_issue.head_edge_q.col) >= KB_BG1 + M_LIMIT));
+    if (!g_graph.stages_cols_ok) cols_in_range_ok = 1'b0;
+    for (int entry = 0; entry < FETCH_DEPTH; entry++) begin
+      logic [FETCH_PTR_W-1:0] age;
+      age = FETCH_PTR_W'(entry) - u_ctrl.u_fetch.fifo_rd_ptr_q;
+      if ((FETCH_CNT_W'(age) < u_ctrl.u_fetch.fifo_count_q)
+          && (32'(u_ctrl.u_fetch.fifo_q[entry].graph.col) >= KB_BG1 + M_LIMIT)) begin
+        cols_in_range_ok = 1'b0;
+      end
+    end
+
+    head_pending_ok    = !u_ctrl.u_issue.head_valid_q
+                         || (u_ctrl.u_issue.head_pending_q
+                             == pending[u_ctrl.u_issue.head_edge_q.bank][u_ctrl.u_issue.head_edge_q.col]);
+    early_history_ok   = (early_read_hist_q == (u_ctrl.u_issue.head_valid_q
+                                                && !u_ctrl.u_issue.head_pending_q))
+                         && (early_bank_hist_q == u_ctrl.u_issue.head_edge_q.bank)
+                         && (early_col_hist_q == u_ctrl.u_issue.head_edge_q.col);
+    edges_full_flag_ok = u_ctrl.u_issue.edges_full_q == (32'(edges_inflight) == EDGES_INFLIGHT);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      f_held_pending : assert (held_pending_ok);
+      f_held_distinct : assert (held_distinct_ok);
+      f_head_pending : assert (head_pending_ok);
+      f_early_history : assert (early_history_ok);
+      f_edges_full_flag : assert (edges_full_flag_ok);
+      f_flight_bound : assert (32'(flight_count_q) <= FLIGHT_DEPTH);
+      f_cols_in_range : assert (cols_in_range_ok);
+      f_fetch_bound : assert (u_ctrl.u_fetch.fifo_count_q <= FETCH_CNT_W'(FETCH_DEPTH));
+      f_fetch_credit : assert (32'(u_ctrl.u_fetch.credit_used_q) == 32'(u_ctrl.u_fetch.fifo_count_q)
+                               + 32'($countones(u_ctrl.u_fetch.side_valid_q)));
+      f_fetch_credit_bound : assert (32'(u_ctrl.u_fetch.credit_used_q) <= FETCH_DEPTH);
+      f_fetch_side : assert ((u_ctrl.u_fetch.side_valid_q & ~g_graph.stages_valid) == '0);
+      f_fetch_pointers : assert (u_ctrl.u_fetch.fifo_wr_ptr_q - u_ctrl.u_fetch.fifo_rd_ptr_q
+                                 == FETCH_PTR_W'(u_ctrl.u_fetch.fifo_count_q));
+      f_flight_pointers : assert (flight_wr_q - flight_rd_q == FLIGHT_PTR_W'(flight_count_q));
+    end
+  end
+
+  // ===========================================================================
   // Environment and properties
   // ===========================================================================
 
@@ -694,6 +840,9 @@ module dzg_ldpc_ctrl_formal
       f_write_was_pending : assert (write_was_pending_ok);
       f_write_clears_pending : assert (write_clears_pending_ok);
       f_pending_count : assert (pending_count_ok);
+      f_early_read : assert (early_read_ok);
+      f_early_read_free : assert (early_read_free_ok);
+      f_early_tag : assert (early_tag_ok);
       f_start_empty : assert (start_empty_ok);
       f_accept_free : assert (accept_free_ok);
       f_edge_order : assert (edge_seq_ok);
