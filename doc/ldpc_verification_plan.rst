@@ -186,14 +186,31 @@ later than the verdict is registered.
 ``dv/ldpc/formal`` holds two SymbiYosys harnesses at Z_MAX = 4. The control
 harness wraps dzg_ldpc_ctrl with an abstract graph (or the real table) and an
 abstract check-node unit that returns write and layer events in issue order
-at the times the architecture allows. It proves the scoreboard rule, empty
-scoreboards at job start, each edge issued and written once per iteration,
-the in-flight limits and job order with tags. The check-node harness drives
-the whole dzg_ldpc_cnu from an abstract issuer within the control unit's
-limits and proves that the V2C FIFO never overflows or underflows.
-``make ldpc-formal`` runs the bounded and PDR tasks, and ``make
-ldpc-formal-ci`` the short bounded tasks. The results and depths are in the
-README.
+at the times the architecture allows. Its properties are the scoreboard rule,
+empty scoreboards at job start, each edge issued and written or dropped once
+per iteration, the in-flight limits, the early APP read and record tag, and
+job order with tags. The check-node harness drives the whole dzg_ldpc_cnu
+from an abstract issuer within the control unit's limits and checks that the
+V2C FIFO never overflows or underflows, the record queue and write buffer
+bounds, and the path of one chosen edge from E2 to its write event. The
+following table lists the tasks, all bounded.
+
+==================  ====================  =====  ======================================
+Task                Engine                Depth  Scope
+==================  ====================  =====  ======================================
+ctrl ``abs_ci``     smtbmc bitwuzla       12     Every property, in ``make ldpc-formal-ci``
+cnu ``bmc_ci``      smtbmc bitwuzla       14     Every property, in ``make ldpc-formal-ci``
+ctrl ``abs_bmc``    abc bmc3              16     Every property, in ``make ldpc-formal``
+ctrl ``real_ci``    smtbmc bitwuzla       10     The real graph table, in ``make ldpc-formal``
+cnu ``bmc_full``    smtbmc bitwuzla       23     Every property, in ``make ldpc-formal``
+ctrl ``abs_cover``  smtbmc yices          33     Covers: a whole good job reaches egress at step 32
+==================  ====================  =====  ======================================
+
+None of these depths carries a whole job, which needs 32 steps in the
+control harness. One-induction of the scoreboard group with helper
+invariants, and PDR of both harnesses, stayed undecided after 5 to 20
+minutes, so no property is proved unbounded. Every property is also a
+concurrent assertion in the checkers run in simulation.
 
 6. Mutants
 ==========

@@ -113,6 +113,7 @@ figure was measured on the RTL of this release with the make target named.
 | Log-MAP at K = 1,024, gap to floating-point Log-MAP at 10% BLER, 32 workers | 0.2 dB | 0.190 dB | `make accuracy` |
 | RTL against the model on 40 blocks of the accuracy run | bit-exact | bit-exact | `make test-top` (`accuracy40`) |
 | Line and branch coverage of the RTL | 90% | 100% of 2,392 lines and 672 branches after 2 listed exclusions, 45 of 45 cover points | `make coverage` |
+| Scoreboard, FIFO, job order and in-flight properties, formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | bounded: depth 12 and 14 (CI), 16 and 23 (deeper runs); a whole job needs 32 | `make ldpc-formal-ci`, `make ldpc-formal` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Synthesis, 32 workers, slow corner, 384 MHz | no negative slack | 605,279 cells, +35 ps with the layout estimate, +118 ps with ideal clocks | `make synth` |
 | Synthesis, 8 workers, slow corner, 384 MHz | no negative slack | 212,750 cells, +209 ps with the layout estimate, +218 ps with ideal clocks | `make synth-nw8` |
@@ -237,8 +238,8 @@ issues below list what is open.
 
 ### Running
 
-`make ldpc-ci` runs `ldpc-lint`, `ldpc-test`, `ldpc-elab`, `ldpc-coverage`
-and `ldpc-mutants`, and `make ci` includes it. The other targets run outside
+`make ldpc-ci` runs `ldpc-lint`, `ldpc-test`, `ldpc-elab`, `ldpc-coverage`,
+`ldpc-formal-ci` and `ldpc-mutants`, and `make ci` includes it. The other targets run outside
 CI. `ONLY="name ..."` runs a subset of `ldpc-test-top` or `ldpc-test-units`.
 
 | Target | What it runs |
@@ -249,7 +250,8 @@ CI. `ONLY="name ..."` runs a subset of `ldpc-test-top` or `ldpc-test-units`.
 | `make ldpc-coverage` | Line, branch and cover-point coverage in Verilator |
 | `make ldpc-mutants` | The 30 mutants of `dv/mutants/ldpc_mutants.csv` against their tests |
 | `make ldpc-sweep` | Cycles per block for every M of both graphs |
-| `make ldpc-formal`, `make ldpc-formal-ci` | Proofs of the control and check-node units |
+| `make ldpc-formal-ci` | Short bounded proofs of the control and check-node units |
+| `make ldpc-formal` | The deeper bounded proofs and the cover of a whole job |
 | `make ldpc-accuracy` | The accuracy study of the reference model |
 | `make ldpc-synth`, `make ldpc-synth-z96` | Synthesis and timing at Z_MAX = 384 and 96 |
 
@@ -269,6 +271,7 @@ named.
 | Loss against layered sum-product at 10% BLER | 0.3 dB at base graph 1 | 0.27 dB (base graph 2: 0.37 dB, reported) | `make ldpc-accuracy` |
 | RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make ldpc-test-top` (`accuracy40`) |
 | Line and branch coverage of the RTL | 90% | 100% of 1,499 lines, 99.6% of 488 branches after 6 listed exclusions, 50 of 50 plan cover points | `make ldpc-coverage` |
+| Scoreboard, FIFO, job order and in-flight properties, formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | bounded: depth 12 and 14 (CI), 16 and 23 (deeper runs); a whole job needs 32 | `make ldpc-formal-ci`, `make ldpc-formal` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 29 killed, 1 waived as equivalent (M20) | `make ldpc-mutants` |
 | Synthesis, Z_MAX = 384, slow corner, 384 MHz | no negative slack | 460,356 cells and 305 macros, +8 ps with the layout estimate, -96.8 ps with ideal clocks | `make ldpc-synth` |
 | Synthesis, Z_MAX = 96, slow corner, 384 MHz | no negative slack | 135,687 cells and 78 macros, +47 ps with the layout estimate, +211 ps with ideal clocks | `make ldpc-synth-z96` |
@@ -288,6 +291,10 @@ the table generator predicts from the pipeline's timing rules.
   specified at Z_MAX = 96 and has not been run.
 - Layout, routed timing, equivalence of the routed netlist and gate-level
   simulation have not been run for this block.
+- The formal properties are proved only to bounded depths (12 to 23 steps)
+  that do not carry a whole job, which takes 32 steps in the control
+  harness. One-induction with helper invariants and PDR stayed undecided.
+  Simulation checks every property as a concurrent assertion in every test.
 - ctrl handles a stop verdict that arrives before the speculative layer's
   first edge issues by skipping the layer. With the present timing the last
   write of an iteration releases that edge no later than the verdict, so
