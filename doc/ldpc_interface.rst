@@ -240,9 +240,9 @@ For every check of the layer, with the APP values as left by the previous
 layer:
 
 #. V2C(e) = sat(APP(j_e) - C2V(e), 127) for every edge e of the check.
-#. min1 is the smallest magnitude abs(V2C(e)), min2 the second smallest (equal to min1 when
-   two edges share the smallest magnitude), and e1 an edge whose magnitude is
-   min1. S is the exclusive or of the signs s(e) of all V2C(e), where s(e) is
+#. min1 is the smallest magnitude abs(V2C(e)), min2 the second smallest
+   (equal to min1 when two edges share the smallest magnitude), and e1 an
+   edge whose magnitude is min1. S is the exclusive or of the signs s(e) of all V2C(e), where s(e) is
    1 when V2C(e) < 0.
 #. The scaled and offset magnitudes are m1 = g(min1) and m2 = g(min2), with
    g(m) = min(max(floor((alpha m + 8) / 16) - beta, 0), 31).
