@@ -239,7 +239,8 @@ issues below list what is open.
 ### Running
 
 `make ldpc-ci` runs `ldpc-lint`, `ldpc-test`, `ldpc-elab`, `ldpc-coverage`,
-`ldpc-formal-ci` and `ldpc-mutants`, and `make ci` includes it. The other targets run outside
+`ldpc-formal-ci` and `ldpc-mutants`, and `make ci` includes it. On a clean
+clone `.ci/run`, with both blocks, took about 30 minutes on 8 cores. The other targets run outside
 CI. `ONLY="name ..."` runs a subset of `ldpc-test-top` or `ldpc-test-units`.
 
 | Target | What it runs |
