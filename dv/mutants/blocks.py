@@ -2,6 +2,8 @@
 # blocks.py : per-block settings of the mutant draw and runs
 # =============================================================================
 
+import os
+
 # files: the block's RTL list; top and defines: the builds a mutant must pass;
 # table and extra: its mutant table and added tests; lists: its test lists,
 # unit tests first; recipes: the model script of its top-level tests; runner:
@@ -67,7 +69,6 @@ BLOCKS = {
 
 def rtl_sources(root, block):
     # RTL files of a block's list, in list order, paths from the repository
-    import os
     files = []
     with open(os.path.join(root, BLOCKS[block]['files'])) as handle:
         for line in handle:
