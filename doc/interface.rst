@@ -93,6 +93,15 @@ Signal                   Dir    Bits  Description
 ``s_axil_rresp``         out    2     Read response
 =======================  =====  ====  =========================================
 
+The write address and write data channels are accepted independently, in
+either order or in the same cycle. The port holds one write at a time. Once a
+channel has taken its transfer, its ready stays low until the write response
+has been accepted, so a write presented before the previous response is taken
+waits for it. A write takes effect when ``s_axil_bvalid`` rises. A read whose
+address is accepted before that cycle returns the value before the write, and
+a read accepted in that cycle or later returns the value after it. Reads are
+served one at a time, independently of writes.
+
 2. Input job format
 ===================
 
@@ -545,9 +554,10 @@ The following rules settle requests that meet on one resource.
   header takes the value before the write. A header takes the polynomial in
   force in the cycle it is accepted, and keeps it for both its in-loop check
   and its status verdict, whatever is written later.
-* An AXI4-Lite write and read in the same cycle: the write address and data
-  are taken first, and a read of the same register in that cycle returns the
-  value before the write.
+* An AXI4-Lite write and a read of the same register: the read returns the
+  value before the write when its address is accepted before
+  ``s_axil_bvalid`` of the write rises, and the value after it otherwise
+  (section 1.4).
 * Counter events and a clear_counters write in the same cycle: the clear
   wins and the events of that cycle are not counted.
 * ERR_STATUS: a set and a write-one-to-clear of the same bit in the same cycle
