@@ -59,13 +59,18 @@ synth-nw8:
 # LDPC decoder at Z_MAX = 384 and at the layout size of 96
 LDPC_SYN_SDC   := syn/dzg_ldpc_synth.sdc
 
+# Units that the Z_MAX = 96 netlist keeps apart, one equivalence job each
+LDPC_SYN_UNITS := dzg_reset_sync dzg_ldpc_regs dzg_ldpc_ingress dzg_ldpc_appmem \
+                  dzg_ldpc_graph dzg_ldpc_ctrl dzg_ldpc_shift dzg_ldpc_cnu \
+                  dzg_ldpc_egress
+
 .PHONY: ldpc-synth ldpc-synth-z96
 
 ldpc-synth:
 	$(call SYN_RUN,$(SYN_BUILD)/ldpc-z384,$(LDPC_RTL_F),,dzg_ldpc,$(LDPC_SYN_SDC),ldpc)
 
 ldpc-synth-z96:
-	$(call SYN_RUN,$(SYN_BUILD)/ldpc-z96,$(LDPC_RTL_Z96_F),,dzg_ldpc,$(LDPC_SYN_SDC),ldpc)
+	$(call SYN_RUN,$(SYN_BUILD)/ldpc-z96,$(LDPC_RTL_Z96_F),$(LDPC_SYN_UNITS),dzg_ldpc,$(LDPC_SYN_SDC),ldpc)
 
 # ---------------------------------------------------------------------------
 # Layout: NW = 8 through the OpenROAD flow, routed at both corners
