@@ -18,10 +18,16 @@ TB_F         := dv/tb/tb.f
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: ci lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv coverage clean
+.PHONY: ci ci-rest lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv coverage clean
 
 # per-landing checks of both blocks; synthesis, layout and the long proofs run outside it
-ci: lint test elab coverage formal-ci mutants ldpc-ci
+# The addressing proof is single-threaded and the longest step, so it runs
+# beside the others, which run one after another with every core.
+ci:
+	$(MAKE) -j2 formal-addr-ci ci-rest
+
+ci-rest:
+	$(MAKE) -j1 lint test elab coverage formal-sva formal-order-ci mutants ldpc-ci
 
 # =============================================================================
 # Lint

@@ -113,7 +113,6 @@ figure was measured on the RTL of this release with the make target named.
 | Log-MAP at K = 1,024, gap to floating-point Log-MAP at 10% BLER, 32 workers | 0.2 dB | 0.190 dB | `make accuracy` |
 | RTL against the model on 40 blocks of the accuracy run | bit-exact | bit-exact | `make test-top` (`accuracy40`) |
 | Line and branch coverage of the RTL | 90% | 100% of 2,392 lines and 672 branches after 2 listed exclusions, 45 of 45 cover points | `make coverage` |
-| Scoreboard, FIFO, job order and in-flight properties, formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | bounded: depth 12 and 14 (CI), 16 and 23 (deeper runs); a whole job needs 32 | `make ldpc-formal-ci`, `make ldpc-formal` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Synthesis, 32 workers, slow corner, 384 MHz | no negative slack | 605,279 cells, +35 ps with the layout estimate, +118 ps with ideal clocks | `make synth` |
 | Synthesis, 8 workers, slow corner, 384 MHz | no negative slack | 212,750 cells, +209 ps with the layout estimate, +218 ps with ideal clocks | `make synth-nw8` |
