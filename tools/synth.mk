@@ -73,17 +73,33 @@ ldpc-synth-z96:
 	$(call SYN_RUN,$(SYN_BUILD)/ldpc-z96,$(LDPC_RTL_Z96_F),$(LDPC_SYN_UNITS),dzg_ldpc,$(LDPC_SYN_SDC),ldpc)
 
 # ---------------------------------------------------------------------------
-# Layout: NW = 8 through the OpenROAD flow, routed at both corners
+# Layout: NW = 8 and LDPC Z_MAX = 96 through the OpenROAD flow, routed at both
+# corners
 # ---------------------------------------------------------------------------
 
 PNR_HOME       ?= $(abspath $(SYN_BUILD)/pnr)
 PNR_NETLIST    ?= $(abspath $(SYN_BUILD)/nw8/dzg_tdec.v)
+PNR_CONFIG     ?= syn/config.mk
+PNR_SDC        ?= syn/dzg_tdec.sdc
+PNR_NICKNAME   ?= dzg_tdec_nw8
 PNR_TARGET     ?= route
 PNR_CORES      ?= $(JOBS)
-PNR_RESULTS     = $(PNR_HOME)/results/asap7/dzg_tdec_nw8/base
+PNR_RESULTS     = $(PNR_HOME)/results/asap7/$(PNR_NICKNAME)/base
 PNR_WC_LIBS     = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 PNR_BC_LIBS     = $(subst _SS_,_FF_,$(SYN_CELL_LIBS)) $(SYN_MACRO_LIBS)
-PNR_INPUTS      = $(PNR_NETLIST) $(abspath syn/config.mk syn/dzg_tdec.sdc tools/pnr_hooks.tcl)
+PNR_INPUTS      = $(PNR_NETLIST) $(abspath $(PNR_CONFIG) $(PNR_SDC) tools/pnr_hooks.tcl)
+
+# LDPC decoder, laid out by the same recipes under its own settings
+LDPC_PNR_HOME    ?= $(abspath $(SYN_BUILD)/ldpc-pnr)
+LDPC_PNR_NETLIST ?= $(abspath $(SYN_BUILD)/ldpc-z96/dzg_ldpc.v)
+LDPC_PNR_ROUTED   = $(LDPC_PNR_HOME)/dzg_ldpc_routed.v
+
+ldpc-pnr ldpc-pnr-timing: PNR_HOME     = $(LDPC_PNR_HOME)
+ldpc-pnr ldpc-pnr-timing: PNR_NETLIST  = $(LDPC_PNR_NETLIST)
+ldpc-pnr ldpc-pnr-timing: PNR_CONFIG   = syn/dzg_ldpc_config.mk
+ldpc-pnr ldpc-pnr-timing: PNR_SDC      = syn/dzg_ldpc.sdc
+ldpc-pnr ldpc-pnr-timing: PNR_NICKNAME = dzg_ldpc_z96
+ldpc-pnr ldpc-pnr-timing: PNR_ROUTED   = $(LDPC_PNR_ROUTED)
 
 # Settings of tools/pnr_hooks.tcl, ahead of every step that can change cells
 PNR_HOOK_STEPS  = FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO \
@@ -91,11 +107,11 @@ PNR_HOOK_STEPS  = FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO \
                   REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL
 PNR_HOOKS       = $(foreach step,$(PNR_HOOK_STEPS),PRE_$(step)_TCL=$(abspath tools/pnr_hooks.tcl))
 
-.PHONY: pnr pnr-timing
+.PHONY: pnr pnr-timing ldpc-pnr ldpc-pnr-timing
 
 # The flow's netlist copy is kept (-o), or each call would start again from
 # the floorplan. New inputs clear the run, because -o would hide them.
-pnr:
+pnr ldpc-pnr:
 	@command -v $(LAYOUT_BIN) > /dev/null || { echo "FAIL: $(LAYOUT_BIN) not found"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "FAIL: no netlist $(PNR_NETLIST)"; exit 1; }
 	mkdir -p $(PNR_HOME)
@@ -108,7 +124,7 @@ pnr:
 	  fi; \
 	  /usr/bin/time -f 'wall %e s, peak %M KiB' \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile $$keep $(PNR_HOOKS) \
-	  DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	  WORK_HOME=$(PNR_HOME) \
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_BIN)) \
 	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
@@ -118,13 +134,13 @@ pnr:
 	mv $(PNR_HOME)/inputs.new $(PNR_HOME)/inputs.sha256
 	tail -n 1 $(PNR_HOME)/pnr.log
 
-PNR_ROUTED      = $(PNR_HOME)/dzg_tdec_routed.v
+PNR_ROUTED     ?= $(PNR_HOME)/dzg_tdec_routed.v
 
 # Timing at both corners from extracted wires, DRC, opens and the routed netlist
-pnr-timing:
-	@test -f $(PNR_RESULTS)/5_route.odb || { echo "FAIL: no routed layout, run make pnr"; exit 1; }
+pnr-timing ldpc-pnr-timing:
+	@test -f $(PNR_RESULTS)/5_route.odb || { echo "FAIL: no routed layout, run make $(@:%-timing=%)"; exit 1; }
 	@sha256sum $(PNR_INPUTS) | cmp -s - $(PNR_HOME)/inputs.sha256 || \
-	  { echo "FAIL: the layout is older than its netlist or settings, run make pnr"; exit 1; }
+	  { echo "FAIL: the layout is older than its netlist or settings, run make $(@:%-timing=%)"; exit 1; }
 	rm -f $(PNR_HOME)/timing.log $(PNR_ROUTED)
 	cd $(PNR_HOME) && \
 	  RESULTS_DIR=$(PNR_RESULTS) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
