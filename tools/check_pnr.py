@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check_pnr.py : sign-off checks of the routed NW = 8 layout
+# check_pnr.py : sign-off checks of a routed layout
 # =============================================================================
 
 import argparse
@@ -44,7 +44,7 @@ def main():
     figures = dict(FIGURE.findall(text))
     failures = []
 
-    needed = ["cells_logic", "cells_all", "core_area_um2", *ZERO]
+    needed = ["cells_logic", "cells_all", "macros", "core_area_um2", *ZERO]
     for corner in CORNERS:
         needed += [f"setup_ws_{corner}_ps", f"hold_ws_{corner}_ps"]
     missing = [name for name in needed if name not in figures]

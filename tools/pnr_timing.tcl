@@ -1,5 +1,5 @@
 # =============================================================================
-# pnr_timing.tcl : laypnr sign-off figures of the routed NW = 8 layout
+# pnr_timing.tcl : laypnr sign-off figures of a routed layout
 # =============================================================================
 
 # Usage: laypnr -exit tools/pnr_timing.tcl, with RESULTS_DIR, PLATFORM_DIR,
@@ -35,9 +35,13 @@ set block [ord::get_db_block]
 set physical_masters [dict create]
 set logic_cells 0
 set all_cells 0
+set macros 0
 foreach inst [$block getInsts] {
   incr all_cells
   set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  }
   set signal 0
   foreach mterm [$master getMTerms] {
     if {[$mterm getSigType] ni {POWER GROUND}} {
@@ -112,6 +116,7 @@ write_verilog -remove_cells [dict keys $physical_masters] $::env(NETLIST_OUT)
 puts "=== figures ==="
 figure cells_logic $logic_cells
 figure cells_all $all_cells
+figure macros $macros
 figure core_area_um2 [format %.1f $core_area]
 figure die_area_um2 [format %.1f $die_area]
 figure unrouted_nets $unrouted
