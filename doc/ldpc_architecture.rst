@@ -300,7 +300,36 @@ at base graph 1 within 0.3 dB. Base graph 2 is reported only. Near 10% a
 point of 400 blocks holds about 40 block errors, so differences under about
 0.03 dB are not resolved.
 
-7. Measured figures
+7. Layout
+=========
+
+The layout is specified at Z_MAX = 96 and built from the same RTL. The full
+size is synthesized and timed by ``make ldpc-synth``, but its APP word of
+3,072 bits and its 305 macros are beyond what the layout flow takes in the
+time of a per-landing run. At Z_MAX = 96 the memories of section 4 take 78
+macros. The units of section 2 and the reset synchronizer are kept as
+modules through synthesis and layout, so that the routed netlist can be
+proved unit by unit.
+
+The layout is placed and routed by ``make ldpc-pnr`` at the slow (WC) and
+fast (BC) corners, and timed from the extracted wires by
+``make ldpc-pnr-timing``, at 384 MHz (2,604 ps) with minimum and maximum
+delays on every port. The following table gives its figures.
+
+==============================  ==========================================
+Figure                          Value
+==============================  ==========================================
+Cells with a signal pin         163,328
+Cells with taps and fillers     390,073
+Macros                          78 (64 of 64 x 64, 14 of 64 x 256)
+Core area                       101,764 um2
+Setup slack, WC and BC          +529.7 ps and +1,343.4 ps
+Hold slack, WC and BC           +42.7 ps and +8.4 ps
+Unrouted nets                   0
+Router DRC violations           0
+==============================  ==========================================
+
+8. Measured figures
 ===================
 
 The figures of this block are collected in the README with the make target
