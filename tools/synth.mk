@@ -73,8 +73,7 @@ ldpc-synth-z96:
 	$(call SYN_RUN,$(SYN_BUILD)/ldpc-z96,$(LDPC_RTL_Z96_F),$(LDPC_SYN_UNITS),dzg_ldpc,$(LDPC_SYN_SDC),ldpc)
 
 # ---------------------------------------------------------------------------
-# Layout: NW = 8 and LDPC Z_MAX = 96 through the OpenROAD flow, routed at both
-# corners
+# Layout: NW = 8 and LDPC Z_MAX = 96 through the OpenROAD flow, both corners
 # ---------------------------------------------------------------------------
 
 PNR_HOME       ?= $(abspath $(SYN_BUILD)/pnr)
@@ -134,7 +133,7 @@ pnr ldpc-pnr:
 	mv $(PNR_HOME)/inputs.new $(PNR_HOME)/inputs.sha256
 	tail -n 1 $(PNR_HOME)/pnr.log
 
-PNR_ROUTED     ?= $(PNR_HOME)/dzg_tdec_routed.v
+PNR_ROUTED      = $(PNR_HOME)/dzg_tdec_routed.v
 
 # Timing at both corners from extracted wires, DRC, opens and the routed netlist
 pnr-timing ldpc-pnr-timing:
