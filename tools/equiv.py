@@ -68,8 +68,11 @@ def instances(module_text):
         yield cell, match.group(4).lstrip("\\")
 
 
-def count_cells(module_text, modules):
-    return sum(1 for cell, _ in instances(module_text) if cell not in modules)
+def count_cells(module_text, modules, nested=True):
+    """Library cells of a module, with those of the modules it holds unless
+    nested is off."""
+    return sum((count_cells(modules[cell], modules) if nested else 0) if cell in modules else 1
+               for cell, _ in instances(module_text))
 
 
 def parse_value(width, base, digits):
@@ -258,7 +261,7 @@ def plan(args):
     for net, source in sorted(rewired.items()):
         print(f"note: unread unit inputs on floating net {net} joined to {source}")
     glue.netlist_text = rename_instances(top_text, rename)
-    glue.cells = count_cells(top_text, modules)
+    glue.cells = count_cells(top_text, modules, nested=False)
     return [glue] + sorted(jobs.values(), key=lambda job: job.unit), problems
 
 
@@ -419,7 +422,7 @@ def main():
     parser.add_argument("--file-list", required=True)
     parser.add_argument("--lib", nargs="+", required=True)
     parser.add_argument("--units", nargs="+", required=True)
-    parser.add_argument("--top", default="dzg_tdec")
+    parser.add_argument("--top", required=True)
     parser.add_argument("--top-clock", default="aclk")
     parser.add_argument("--unit-clock", default="clk")
     parser.add_argument("--build", required=True)

@@ -160,17 +160,27 @@ EQ_JOBS       ?= 4
 EQ_THREADS    ?= 2
 EQ_ARGS       ?=
 
-# one run: netlist, build folder
+# one run: netlist, build folder, file list, units, top
 EQ_RUN = $(PYTHON) tools/equiv.py --netlist $(1) --build $(2) \
-           --file-list $(RTL_NW8_F) --lib $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
-           --units $(SYN_UNITS) --budget $(EQ_WALL) --jobs $(EQ_JOBS) \
+           --file-list $(3) --lib $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
+           --units $(4) --top $(5) --budget $(EQ_WALL) --jobs $(EQ_JOBS) \
            --threads $(EQ_THREADS) $(EQ_ARGS)
 
-.PHONY: equiv equiv-synth
+.PHONY: equiv equiv-synth ldpc-equiv ldpc-equiv-synth
 
 # the routed netlist that make pnr-timing writes
 equiv:
-	$(call EQ_RUN,$(PNR_ROUTED),$(EQ_BUILD)/routed)
+	$(call EQ_RUN,$(PNR_ROUTED),$(EQ_BUILD)/routed,$(RTL_NW8_F),$(SYN_UNITS),dzg_tdec)
 
 equiv-synth:
-	$(call EQ_RUN,$(abspath $(SYN_BUILD)/nw8/dzg_tdec.v),$(EQ_BUILD)/synth)
+	$(call EQ_RUN,$(abspath $(SYN_BUILD)/nw8/dzg_tdec.v),$(EQ_BUILD)/synth,$(RTL_NW8_F),$(SYN_UNITS),dzg_tdec)
+
+# LDPC decoder at Z_MAX = 96, routed by make ldpc-pnr-timing
+LDPC_PNR_HOME   ?= $(abspath $(SYN_BUILD)/ldpc-pnr)
+LDPC_PNR_ROUTED ?= $(LDPC_PNR_HOME)/dzg_ldpc_routed.v
+
+ldpc-equiv:
+	$(call EQ_RUN,$(LDPC_PNR_ROUTED),$(EQ_BUILD)/ldpc-routed,$(LDPC_RTL_Z96_F),$(LDPC_SYN_UNITS),dzg_ldpc)
+
+ldpc-equiv-synth:
+	$(call EQ_RUN,$(abspath $(SYN_BUILD)/ldpc-z96/dzg_ldpc.v),$(EQ_BUILD)/ldpc-synth,$(LDPC_RTL_Z96_F),$(LDPC_SYN_UNITS),dzg_ldpc)
