@@ -155,6 +155,22 @@ gls: synth-nw8
 	$(PYTHON) dv/run_tests.py --list dv/gls/tests.txt --build $(GLS_BUILD) \
 	  --top tb --files $(GLS_FILES) --nw 8 --jobs $(JOBS) --sim '$(GLS_TEMPLATE)'
 
+# LDPC decoder at Z_MAX = 96, likewise
+LDPC_GLS_BUILD    := $(BUILD)/ldpc-gls
+LDPC_GLS_NETLIST  := $(LDPC_GLS_BUILD)/dzg_ldpc_gates.v
+LDPC_GLS_FILES     = dv/ldpc/gls/gls.f,$(MACRO_F),$(LDPC_TB_F)
+LDPC_GLS_TEMPLATE  = $(call GLS_RUN,{top},{seed},{files} $(LDPC_GLS_NETLIST) +VECDIR={folder} +TEST={name})
+
+.PHONY: ldpc-gls
+
+ldpc-gls: ldpc-synth-z96
+	rm -rf $(LDPC_GLS_BUILD) && mkdir -p $(LDPC_GLS_BUILD)
+	sed 's/^module dzg_ldpc(/module dzg_ldpc_gates(/' $(SYN_BUILD)/ldpc-z96/dzg_ldpc.v > $(LDPC_GLS_NETLIST)
+	grep -q '^module dzg_ldpc_gates(' $(LDPC_GLS_NETLIST)
+	$(PYTHON) dv/run_tests.py --list dv/ldpc/gls/tests.txt --build $(LDPC_GLS_BUILD) \
+	  --top tb --files $(LDPC_GLS_FILES) --recipes dv/tests/ldpc_recipes.py --nw 96 \
+	  --known $(LDPC_KNOWN) --jobs $(JOBS) --timeout 3600 --sim '$(LDPC_GLS_TEMPLATE)'
+
 # =============================================================================
 # Model
 # =============================================================================

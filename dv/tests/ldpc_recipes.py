@@ -682,5 +682,38 @@ def main():
              args.out))
 
 
+
+# =============================================================================
+# Gate-level simulation
+# =============================================================================
+
+def gls_mix(draw):
+    """Both graphs at Z up to 96, early stop on and off, a few iterations
+    each, for the gate-level run of the Z_MAX = 96 build."""
+    z = z_capped(draw, 96)
+
+    # stops before its last iteration
+    jobs = [job_with(draw, lambda r: r.converged and r.iterations < 4, step=0.2,
+                     snr=working_snr(KB[1] * z, 6, 1) + 0.5, bg=1, z=z, m=6, max_iter=4, stop=1,
+                     crc_sel=CRC24A),
+            job(draw, bg=2, z=z, m=8, max_iter=2, stop=0, crc_sel=CRC16)]
+
+    # converges at once, but with the stop off runs every iteration
+    jobs.append(job(draw, snr=None, bg=1, z=z_capped(draw, 52), m=5, max_iter=2, stop=0, f=30))
+
+    # every row of both graphs
+    jobs += [job(draw, bg=1, z=z, m=M_MAX[1], max_iter=2, stop=0, crc_sel=CRC24B),
+             job(draw, bg=2, z=z, m=M_MAX[2], max_iter=3, stop=1, crc_sel=CRC16)]
+
+    z = z_capped(draw, 72)
+    jobs.append(job_with(draw, lambda r: r.converged and r.iterations < 3, step=0.2,
+                         snr=working_snr(KB[2] * z, 10, 2) + 1.0, bg=2, z=z, m=10, max_iter=3,
+                         stop=1, crc_sel=CRC24B))
+    return jobs
+
+
+RECIPES["gls_mix"] = gls_mix
+
+
 if __name__ == "__main__":
     main()

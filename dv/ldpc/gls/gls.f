@@ -1,0 +1,2 @@
+dv/gls/dzg_gls_reset_checker.sv
+dv/ldpc/gls/dzg_ldpc.sv
