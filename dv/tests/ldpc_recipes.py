@@ -698,8 +698,8 @@ def gls_mix(draw):
                      crc_sel=CRC24A),
             job(draw, bg=2, z=z, m=8, max_iter=2, stop=0, crc_sel=CRC16)]
 
-    # converges at once, but with the stop off runs every iteration
-    jobs.append(job(draw, snr=None, bg=1, z=z_capped(draw, 52), m=5, max_iter=2, stop=0, f=30))
+    # passes the stop test in the second iteration, but with the stop off runs all three
+    jobs.append(job(draw, snr=None, bg=1, z=z_capped(draw, 52), m=5, max_iter=3, stop=0, f=30))
 
     # every row of both graphs
     jobs += [job(draw, bg=1, z=z, m=M_MAX[1], max_iter=2, stop=0, crc_sel=CRC24B),
