@@ -222,3 +222,62 @@ repository and run against its test by ``make ldpc-mutants``. Tests added for
 mutants that the drawn test did not kill are in
 ``dv/mutants/ldpc_extra_tests.csv`` with their reasons. A waived row carries
 its reason in the table.
+
+7. Gate-level simulation and equivalence
+========================================
+
+The synthesized Z_MAX = 96 netlist runs one top-level test, ``gls_mix``, in
+``make ldpc-gls``. The netlist takes the place of dzg_ldpc inside a shell in
+``dv/ldpc/gls``, which delays its outputs by 100 ps because the cell models
+have no delay. Every cell starts at X, with no random initial state. The
+reset checker of the turbo decoder's gate-level run requires the control
+outputs of the reset rule in the interface specification to be low during
+reset and for two cycles after it, and every control output to be known from
+then on. The unit checkers are not bound, because their nets are gone from
+the netlist.
+
+The recipe holds the six jobs below, each checked bit-exact against the
+model with its iteration count and status.
+
+====  =====  ===  ===  ========  ====  =====  ====================================
+Job   Graph  Z    M    Max iter  Stop  CRC    Model result
+====  =====  ===  ===  ========  ====  =====  ====================================
+1     BG1    96   6    4         on    24A    Stops after 3 iterations
+2     BG2    96   8    2         off   16     Runs 2 iterations
+3     BG1    52   5    3         off   none   Noiseless, 30 fillers, passes at 2, runs 3
+4     BG1    96   46   2         off   24B    Runs 2 iterations on every row
+5     BG2    96   42   3         on    16     Does not converge, runs 3
+6     BG2    72   10   3         on    24B    Stops after 2 iterations
+====  =====  ===  ===  ========  ====  =====  ====================================
+
+``make ldpc-gls`` passed with 1,117 input beats, 132 output beats and 13
+register checks, no mismatch, in 3,497 cycles, the same count as the RTL
+gives for this test. The reset checker saw 9 cycles in reset and 3,488 after
+release.
+
+``make ldpc-equiv`` proves the routed netlist equal to the RTL of the
+Z_MAX = 96 build, and ``make ldpc-equiv-synth`` the synthesized one, with one
+job for each unit of the synthesis and one for the top's own logic. A
+netlist is proved only against the RTL it was synthesized from, so both are
+run again after every change to the RTL. The following table gives the jobs
+of ``make ldpc-equiv-synth``, run with two jobs of two threads at once.
+
+====================================  ======  ======  =======
+Job                                   Cells   Result  Seconds
+====================================  ======  ======  =======
+Top                                   2       proved  1
+dzg_ldpc_appmem                       3,682   proved  1
+dzg_ldpc_cnu                          79,003  proved  44
+dzg_ldpc_ctrl                         9,261   proved  4
+dzg_ldpc_egress (with its rotator)    10,599  proved  3
+dzg_ldpc_graph                        4,500   proved  5
+dzg_ldpc_ingress                      13,533  proved  3
+dzg_ldpc_regs                         1,514   proved  1
+dzg_ldpc_shift (96 lanes of 8 bits)   14,346  proved  2
+dzg_reset_sync                        5       proved  1
+====================================  ======  ======  =======
+
+The proof takes the memory macros at their pins, leaves the registers free
+rather than paired, and lets an unknown value of the RTL take any value. The
+reasons, and the steps that cover what is left off, are given in Tools,
+section 5.
