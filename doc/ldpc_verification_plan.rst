@@ -239,16 +239,16 @@ the netlist.
 The recipe holds the six jobs below, each checked bit-exact against the
 model with its iteration count and status.
 
-====  =====  ===  ===  ========  ====  =====  ====================================
+====  =====  ===  ===  ========  ====  =====  ==========================================
 Job   Graph  Z    M    Max iter  Stop  CRC    Model result
-====  =====  ===  ===  ========  ====  =====  ====================================
+====  =====  ===  ===  ========  ====  =====  ==========================================
 1     BG1    96   6    4         on    24A    Stops after 3 iterations
 2     BG2    96   8    2         off   16     Runs 2 iterations
 3     BG1    52   5    3         off   none   Noiseless, 30 fillers, passes at 2, runs 3
 4     BG1    96   46   2         off   24B    Runs 2 iterations on every row
 5     BG2    96   42   3         on    16     Does not converge, runs 3
 6     BG2    72   10   3         on    24B    Stops after 2 iterations
-====  =====  ===  ===  ========  ====  =====  ====================================
+====  =====  ===  ===  ========  ====  =====  ==========================================
 
 ``make ldpc-gls`` passed with 1,117 input beats, 132 output beats and 13
 register checks, no mismatch, in 3,497 cycles, the same count as the RTL
