@@ -457,9 +457,10 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = list(pool.map(lambda job: prove(args, job), jobs))
 
-    print(f"{'unit':<34} {'cells':>7}  {'result':<16} {'seconds':>8}")
+    width = max([34] + [len(job.unit) for job in jobs])
+    print(f"{'unit':<{width}} {'cells':>7}  {'result':<16} {'seconds':>8}")
     for job in jobs:
-        print(f"{job.unit:<34} {job.cells:>7}  {job.result:<16} {job.seconds:>8.0f}")
+        print(f"{job.unit:<{width}} {job.cells:>7}  {job.result:<16} {job.seconds:>8.0f}")
     print(f"wall {time.monotonic() - start:.0f} s")
 
     failed = [job for job in jobs if job.result != "proved"]
