@@ -176,9 +176,6 @@ equiv-synth:
 	$(call EQ_RUN,$(abspath $(SYN_BUILD)/nw8/dzg_tdec.v),$(EQ_BUILD)/synth,$(RTL_NW8_F),$(SYN_UNITS),dzg_tdec)
 
 # LDPC decoder at Z_MAX = 96, routed by make ldpc-pnr-timing
-LDPC_PNR_HOME   ?= $(abspath $(SYN_BUILD)/ldpc-pnr)
-LDPC_PNR_ROUTED ?= $(LDPC_PNR_HOME)/dzg_ldpc_routed.v
-
 ldpc-equiv:
 	$(call EQ_RUN,$(LDPC_PNR_ROUTED),$(EQ_BUILD)/ldpc-routed,$(LDPC_RTL_Z96_F),$(LDPC_SYN_UNITS),dzg_ldpc)
 
