@@ -58,9 +58,15 @@ module dzg_ldpc_cnu_v2c
   // E2 to E3
   // ===========================================================================
 
-  logic                     e3_valid_q;
-  ldpc_edge_t               e3_edge_q;
-  logic       [DEG_MAX-1:0] e3_onehot_q;
+  // Lanes are served in groups, each with its own copy of the edge tag
+  localparam int GroupLanes = (Z_MAX < 8) ? Z_MAX : 8;
+  localparam int LaneGroups = (Z_MAX + GroupLanes - 1) / GroupLanes;
+
+  // V2C before saturation, with room for a min added or taken off
+  localparam int SumW = APP_W + 2;
+
+  logic       e3_valid_q;
+  ldpc_edge_t e3_edge_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,13 +78,12 @@ module dzg_ldpc_cnu_v2c
 
   always_ff @(posedge clk) begin
     if (ctrl_cnu_valid) begin
-      e3_edge_q   <= ctrl_cnu_edge;
-      e3_onehot_q <= DEG_MAX'(1) << ctrl_cnu_edge.index;
+      e3_edge_q <= ctrl_cnu_edge;
     end
   end
 
   // ===========================================================================
-  // E3 per lane
+  // E3 per lane group
   // ===========================================================================
 
   logic [Z_MAX-1:0][  MAG_W-1:0] min1_q;
@@ -87,77 +92,135 @@ module dzg_ldpc_cnu_v2c
   logic [Z_MAX-1:0][DEG_MAX-1:0] signs_q;
   logic [Z_MAX-1:0]              parity_q;
 
-  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_e3
-    ldpc_rec_lane_t                  rec;
-    ldpc_fifo_lane_t                 entry;
-    logic       [    APP_W-1:0] app;
-    logic                       c2v_neg;
-    logic       [C2V_MAG_W-1:0] c2v_mag;
-    logic       [    V2C_W-1:0] v2c;
-    logic       [    MAG_W-1:0] v2c_negated;
-    logic       [    MAG_W-1:0] mag;
-    logic       [    MAG_W-1:0] min1;
-    logic       [    MAG_W-1:0] min2;
-    logic       [   EDGE_W-1:0] idx;
-    logic       [  DEG_MAX-1:0] signs_kept;
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_group
+    // Kept apart so that synthesis does not merge the copies
+    (* keep *)logic               valid_q;
+    (* keep *)logic [ EDGE_W-1:0] index_q;
+    (* keep *)logic [DEG_MAX-1:0] onehot_q;
+    (* keep *)logic               first_q;
+    (* keep *)logic               first_iter_q;
 
-    assign rec = rec_v2c_rd_data[lane*REC_LANE_W+:REC_LANE_W];
-    assign app = shift_cnu_data[lane*APP_W+:APP_W];
-
-    // old C2V, its sign the product sign without this edge's own
-    assign c2v_neg = !e3_edge_q.first_iter && (rec.sign ^ (|(rec.signs & e3_onehot_q)));
-    assign c2v_mag = e3_edge_q.first_iter ? '0 : ((rec.idx == e3_edge_q.index) ? rec.m2 : rec.m1);
-
-    dzg_ldpc_cnu_add u_v2c (
-        .add_value(app),
-        .add_minus(!c2v_neg),
-        .add_mag  (c2v_mag),
-        .add_sum  (v2c)
-    );
-
-    // The negated sum is formed beside the sum, so the compares below wait
-    // for one carry chain only. A saturated or folded result reads -127.
-    assign v2c_negated = ~app[MAG_W-1:0] + (c2v_neg ? ~MAG_W'(c2v_mag) : MAG_W'(c2v_mag))
-        + MAG_W'(c2v_neg ? 2 : 1);
-    assign mag = !v2c[V2C_W-1] ? v2c[MAG_W-1:0]
-        : (v2c == V2cMin) ? MagMax : v2c_negated[MAG_W-1:0];
-
-    // two smallest magnitudes, a tie moves min1 into min2
-    always_comb begin
-      if (e3_edge_q.first) begin
-        min1 = mag;
-        min2 = MagMax;
-        idx  = e3_edge_q.index;
-      end else if (mag < min1_q[lane]) begin
-        min1 = mag;
-        min2 = min1_q[lane];
-        idx  = e3_edge_q.index;
-      end else if (mag < min2_q[lane]) begin
-        min1 = min1_q[lane];
-        min2 = mag;
-        idx  = idx_q[lane];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
       end else begin
-        min1 = min1_q[lane];
-        min2 = min2_q[lane];
-        idx  = idx_q[lane];
+        valid_q <= ctrl_cnu_valid;
       end
     end
-
-    assign signs_kept = e3_edge_q.first ? '0 : (signs_q[lane] & ~e3_onehot_q);
 
     always_ff @(posedge clk) begin
-      if (e3_valid_q) begin
-        min1_q[lane]   <= min1;
-        min2_q[lane]   <= min2;
-        idx_q[lane]    <= idx;
-        signs_q[lane]  <= signs_kept | (e3_onehot_q & {DEG_MAX{v2c[V2C_W-1]}});
-        parity_q[lane] <= (!e3_edge_q.first && parity_q[lane]) ^ app[APP_W-1];
+      if (ctrl_cnu_valid) begin
+        index_q      <= ctrl_cnu_edge.index;
+        onehot_q     <= DEG_MAX'(1) << ctrl_cnu_edge.index;
+        first_q      <= ctrl_cnu_edge.first;
+        first_iter_q <= ctrl_cnu_edge.first_iter;
       end
     end
 
-    assign entry.hard = app[APP_W-1];
-    assign entry.v2c = v2c;
-    assign v2c_upd_push_data_e3[lane*FIFO_LANE_W+:FIFO_LANE_W] = entry;
+    for (genvar offset = 0; offset < GroupLanes; offset++) begin : g_lane
+      localparam int Lane = group * GroupLanes + offset;
+
+      if (Lane < Z_MAX) begin : g_live
+        ldpc_rec_lane_t                  rec;
+        ldpc_fifo_lane_t                 entry;
+        logic            [    APP_W-1:0] app;
+        logic                            c2v_neg;
+        logic            [C2V_MAG_W-1:0] c2v_mag;
+        logic            [    V2C_W-1:0] v2c;
+        logic            [    MAG_W-1:0] v2c_negated;
+        logic            [    MAG_W-1:0] mag;
+        logic            [    MAG_W-1:0] min1;
+        logic            [    MAG_W-1:0] min2;
+        logic            [   EDGE_W-1:0] idx;
+        logic            [  DEG_MAX-1:0] signs_kept;
+        logic            [     SumW-1:0] app_wide;
+        logic            [     SumW-1:0] c2v_wide;
+        logic            [     SumW-1:0] c2v_carry;
+        logic            [     SumW-1:0] min1_wide;
+        logic            [     SumW-1:0] min2_wide;
+        logic            [     SumW-1:0] min1_above;
+        logic            [     SumW-1:0] min1_below;
+        logic            [     SumW-1:0] min2_above;
+        logic            [     SumW-1:0] min2_below;
+        logic                            less_min1;
+        logic                            less_min2;
+
+        assign rec = rec_v2c_rd_data[Lane*REC_LANE_W+:REC_LANE_W];
+        assign app = shift_cnu_data[Lane*APP_W+:APP_W];
+
+        // old C2V, its sign the product sign without this edge's own
+        assign c2v_neg = !first_iter_q && (rec.sign ^ (|(rec.signs & onehot_q)));
+        assign c2v_mag = first_iter_q ? '0 : ((rec.idx == index_q) ? rec.m2 : rec.m1);
+
+        dzg_ldpc_cnu_add u_v2c (
+            .add_value(app),
+            .add_minus(!c2v_neg),
+            .add_mag  (c2v_mag),
+            .add_sum  (v2c)
+        );
+
+        // The negated sum is formed beside the sum. A saturated or folded
+        // result reads -127.
+        assign v2c_negated = ~app[MAG_W-1:0] + (c2v_neg ? ~MAG_W'(c2v_mag) : MAG_W'(c2v_mag))
+            + MAG_W'(c2v_neg ? 2 : 1);
+        assign mag = !v2c[V2C_W-1] ? v2c[MAG_W-1:0]
+            : (v2c == V2cMin) ? MagMax : v2c_negated[MAG_W-1:0];
+
+        // The compares take the unsaturated V2C, so they do not wait for the
+        // sum and its magnitude. Both agree because no min exceeds 127.
+        // |V2C| < m holds when V2C - m and -V2C - m are both negative.
+        assign app_wide = {{(SumW - APP_W) {app[APP_W-1]}}, app};
+        assign c2v_wide = c2v_neg ? SumW'(c2v_mag) : ~SumW'(c2v_mag);
+        assign c2v_carry = SumW'(!c2v_neg);
+        assign min1_wide = SumW'(min1_q[Lane]);
+        assign min2_wide = SumW'(min2_q[Lane]);
+
+        assign min1_above = app_wide + c2v_wide + c2v_carry - min1_wide;
+        assign min1_below = app_wide + c2v_wide + c2v_carry + min1_wide - SumW'(1);
+        assign min2_above = app_wide + c2v_wide + c2v_carry - min2_wide;
+        assign min2_below = app_wide + c2v_wide + c2v_carry + min2_wide - SumW'(1);
+
+        assign less_min1 = min1_above[SumW-1] && !min1_below[SumW-1];
+        assign less_min2 = min2_above[SumW-1] && !min2_below[SumW-1];
+
+        // two smallest magnitudes, a tie moves min1 into min2
+        always_comb begin
+          if (first_q) begin
+            min1 = mag;
+            min2 = MagMax;
+            idx  = index_q;
+          end else if (less_min1) begin
+            min1 = mag;
+            min2 = min1_q[Lane];
+            idx  = index_q;
+          end else if (less_min2) begin
+            min1 = min1_q[Lane];
+            min2 = mag;
+            idx  = idx_q[Lane];
+          end else begin
+            min1 = min1_q[Lane];
+            min2 = min2_q[Lane];
+            idx  = idx_q[Lane];
+          end
+        end
+
+        assign signs_kept = first_q ? '0 : (signs_q[Lane] & ~onehot_q);
+
+        always_ff @(posedge clk) begin
+          if (valid_q) begin
+            min1_q[Lane]   <= min1;
+            min2_q[Lane]   <= min2;
+            idx_q[Lane]    <= idx;
+            signs_q[Lane]  <= signs_kept | (onehot_q & {DEG_MAX{v2c[V2C_W-1]}});
+            parity_q[Lane] <= (!first_q && parity_q[Lane]) ^ app[APP_W-1];
+          end
+        end
+
+        assign entry.hard = app[APP_W-1];
+        assign entry.v2c = v2c;
+        assign v2c_upd_push_data_e3[Lane*FIFO_LANE_W+:FIFO_LANE_W] = entry;
+      end
+    end
   end
 
   assign v2c_upd_push_valid_e3 = e3_valid_q;
