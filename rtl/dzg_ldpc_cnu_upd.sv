@@ -84,6 +84,7 @@ module dzg_ldpc_cnu_upd
   logic [FIFO_PTR_W-1:0] push_ptr_q;
   logic [FIFO_PTR_W-1:0] pop_ptr_q;
   logic [FIFO_PTR_W-1:0] pop_ptr_next;
+  logic [FIFO_PTR_W-1:0] push_ptr_next;
   logic [FIFO_DEPTH-1:0] push_onehot_q;
   logic [FIFO_DEPTH-1:0] pop_onehot_q;
   tag_t                  tag_q         [FIFO_DEPTH];
@@ -104,6 +105,7 @@ module dzg_ldpc_cnu_upd
       };
 
   assign pop_ptr_next = issue_u0 ? pop_ptr_q + FIFO_PTR_W'(1) : pop_ptr_q;
+  assign push_ptr_next = v2c_upd_push_valid_e3 ? push_ptr_q + FIFO_PTR_W'(1) : push_ptr_q;
 
   // The pointers are also kept one-hot, which select tag entries without a
   // decoder behind the issue.
@@ -112,7 +114,7 @@ module dzg_ldpc_cnu_upd
       push_ptr_q    <= '0;
       push_onehot_q <= FIFO_DEPTH'(1);
     end else if (v2c_upd_push_valid_e3) begin
-      push_ptr_q    <= push_ptr_q + FIFO_PTR_W'(1);
+      push_ptr_q    <= push_ptr_next;
       push_onehot_q <= {push_onehot_q[FIFO_DEPTH-2:0], push_onehot_q[FIFO_DEPTH-1]};
     end
   end
@@ -162,47 +164,34 @@ module dzg_ldpc_cnu_upd
 
   // The macros read the head row in every cycle where the FIFO holds an
   // entry, so the enable comes from a flop. Such a row is never the one being
-  // written, and the word is used only after an issue. The pointers to the
-  // macros are separate copies, kept apart from those of the logic.
-  logic [  FIFO_PTR_W:0] fill_q;
-  logic [  FIFO_PTR_W:0] fill_next;
-
-  (* keep *) logic                  fifo_rd_en_q;
-  (* keep *) logic [FIFO_PTR_W-1:0] fifo_rd_ptr_q;
-  (* keep *) logic [FIFO_PTR_W-1:0] fifo_wr_ptr_q;
+  // written, and the word is used only after an issue. The memory registers
+  // the enable and both pointers from their next values, apart from the
+  // copies of the logic.
+  logic [FIFO_PTR_W:0] fill_q;
+  logic [FIFO_PTR_W:0] fill_next;
+  logic                fifo_rd_en_next;
 
   assign fill_next = fill_q + (FIFO_PTR_W + 1)'(v2c_upd_push_valid_e3)
       - (FIFO_PTR_W + 1)'(issue_u0);
+  assign fifo_rd_en_next = fill_next != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_q        <= '0;
-      fifo_rd_en_q  <= 1'b0;
-      fifo_rd_ptr_q <= '0;
-      fifo_wr_ptr_q <= '0;
+      fill_q <= '0;
     end else begin
-      fill_q       <= fill_next;
-      fifo_rd_en_q <= fill_next != '0;
-      if (issue_u0) begin
-        fifo_rd_ptr_q <= pop_ptr_next;
-      end
-      if (v2c_upd_push_valid_e3) begin
-        fifo_wr_ptr_q <= push_ptr_q + FIFO_PTR_W'(1);
-      end
+      fill_q <= fill_next;
     end
   end
 
-  dzg_ram_1r1w #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(FIFO_W)
-  ) u_fifo (
-      .clk    (clk),
-      .rd_en  (fifo_rd_en_q),
-      .rd_addr(fifo_rd_ptr_q),
-      .rd_data(fifo_rd_data),
-      .wr_en  (v2c_upd_push_valid_e3),
-      .wr_addr(fifo_wr_ptr_q),
-      .wr_data(v2c_upd_push_data_e3)
+  dzg_ldpc_cnu_fifo u_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en_next  (fifo_rd_en_next),
+      .rd_addr_next(pop_ptr_next),
+      .rd_data     (fifo_rd_data),
+      .wr_en       (v2c_upd_push_valid_e3),
+      .wr_addr_next(push_ptr_next),
+      .wr_data     (v2c_upd_push_data_e3)
   );
 
   // ===========================================================================
@@ -213,7 +202,6 @@ module dzg_ldpc_cnu_upd
   logic              queue_parity_bad_q[LAYERS_INFLIGHT];
   logic [QueueW-1:0] queue_wr_q;
   logic [QueueW-1:0] queue_rd_q;
-  logic [ UPD_W-1:0] queue_rec;
   logic              queue_parity_bad;
   logic              queue_pop;
 
@@ -243,11 +231,9 @@ module dzg_ldpc_cnu_upd
   end
 
   always_comb begin
-    queue_rec        = queue_rec_q[0];
     queue_parity_bad = queue_parity_bad_q[0];
     for (int entry = 1; entry < LAYERS_INFLIGHT; entry++) begin
       if (queue_rd_q == QueueW'(entry)) begin
-        queue_rec        = queue_rec_q[entry];
         queue_parity_bad = queue_parity_bad_q[entry];
       end
     end
@@ -304,37 +290,75 @@ module dzg_ldpc_cnu_upd
   assign queue_pop = u1_valid_q && u1_tag_q.last;
 
   // ===========================================================================
-  // U1 per lane
+  // U1 per lane group
   // ===========================================================================
 
-  logic [   Z_W-1:0] u1_z;
+  // Every group of lanes has its own copy of the queue read select, kept
+  // one-hot, and of the U1 tag fields it reads
+  localparam int GroupLanes = (Z_MAX < 16) ? Z_MAX : 16;
+  localparam int LaneGroups = (Z_MAX + GroupLanes - 1) / GroupLanes;
+
   logic [WORD_W-1:0] u1_app;
   logic [ Z_MAX-1:0] u1_change;
   logic              u1_change_any;
 
-  assign u1_z = ctrl_cnu_ctx[u1_tag_q.bank].z;
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_group
+    // Kept apart so that synthesis does not merge the copies
+    (* keep *)logic [LAYERS_INFLIGHT-1:0] queue_sel_q;
+    (* keep *)logic [         EDGE_W-1:0] index_q;
+    (* keep *)logic                       bank_q;
 
-  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_u1
-    ldpc_fifo_lane_t                 entry;
-    ldpc_upd_lane_t                  rec;
-    logic                       c2v_neg;
-    logic       [C2V_MAG_W-1:0] c2v_mag;
-    logic       [    APP_W-1:0] app;
+    logic [            Z_W-1:0] z;
 
-    assign entry   = fifo_rd_data[lane*FIFO_LANE_W+:FIFO_LANE_W];
-    assign rec     = queue_rec[lane*UPD_LANE_W+:UPD_LANE_W];
-    assign c2v_neg = rec.sign ^ entry.v2c[V2C_W-1];
-    assign c2v_mag = (rec.idx == u1_tag_q.index) ? rec.m2 : rec.m1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_sel_q <= LAYERS_INFLIGHT'(1);
+      end else if (queue_pop) begin
+        queue_sel_q <= {queue_sel_q[LAYERS_INFLIGHT-2:0], queue_sel_q[LAYERS_INFLIGHT-1]};
+      end
+    end
 
-    dzg_ldpc_cnu_add u_app (
-        .add_value(entry.v2c),
-        .add_minus(c2v_neg),
-        .add_mag  (c2v_mag),
-        .add_sum  (app)
-    );
+    always_ff @(posedge clk) begin
+      if (issue_u0) begin
+        index_q <= head.index;
+        bank_q  <= head.bank;
+      end
+    end
 
-    assign u1_app[lane*APP_W+:APP_W] = app;
-    assign u1_change[lane] = (app[APP_W-1] != entry.hard) && (Z_W'(lane) < u1_z);
+    assign z = ctrl_cnu_ctx[bank_q].z;
+
+    for (genvar offset = 0; offset < GroupLanes; offset++) begin : g_lane
+      localparam int Lane = group * GroupLanes + offset;
+
+      if (Lane < Z_MAX) begin : g_live
+        ldpc_fifo_lane_t                 entry;
+        ldpc_upd_lane_t                  rec;
+        logic                            c2v_neg;
+        logic            [C2V_MAG_W-1:0] c2v_mag;
+        logic            [    APP_W-1:0] app;
+
+        always_comb begin
+          rec = '0;
+          for (int slot = 0; slot < LAYERS_INFLIGHT; slot++) begin
+            rec |= queue_rec_q[slot][Lane*UPD_LANE_W+:UPD_LANE_W] & {UPD_LANE_W{queue_sel_q[slot]}};
+          end
+        end
+
+        assign entry   = fifo_rd_data[Lane*FIFO_LANE_W+:FIFO_LANE_W];
+        assign c2v_neg = rec.sign ^ entry.v2c[V2C_W-1];
+        assign c2v_mag = (rec.idx == index_q) ? rec.m2 : rec.m1;
+
+        dzg_ldpc_cnu_add u_app (
+            .add_value(entry.v2c),
+            .add_minus(c2v_neg),
+            .add_mag  (c2v_mag),
+            .add_sum  (app)
+        );
+
+        assign u1_app[Lane*APP_W+:APP_W] = app;
+        assign u1_change[Lane] = (app[APP_W-1] != entry.hard) && (Z_W'(Lane) < z);
+      end
+    end
   end
 
   assign u1_change_any = |u1_change;

@@ -15,6 +15,7 @@ rtl/dzg_ldpc_ctrl_job.sv
 rtl/dzg_ldpc_ctrl.sv
 rtl/dzg_ldpc_cnu_add.sv
 rtl/dzg_ldpc_cnu_v2c.sv
+rtl/dzg_ldpc_cnu_fifo.sv
 rtl/dzg_ldpc_cnu_rec.sv
 rtl/dzg_ldpc_cnu_upd.sv
 rtl/dzg_ldpc_cnu.sv

@@ -3,6 +3,7 @@ rtl/dzg_ram_1r1w.sv
 rtl/dzg_ram_sp_wide.sv
 rtl/dzg_ldpc_cnu_add.sv
 rtl/dzg_ldpc_cnu_v2c.sv
+rtl/dzg_ldpc_cnu_fifo.sv
 rtl/dzg_ldpc_cnu_rec.sv
 rtl/dzg_ldpc_cnu_upd.sv
 rtl/dzg_ldpc_cnu.sv

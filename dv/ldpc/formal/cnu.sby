@@ -50,6 +50,7 @@ dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeram7_64x256.sv
 rtl/dzg_ldpc_cnu_add.sv
 rtl/dzg_ldpc_cnu_v2c.sv
+rtl/dzg_ldpc_cnu_fifo.sv
 rtl/dzg_ldpc_cnu_rec.sv
 rtl/dzg_ldpc_cnu_upd.sv
 rtl/dzg_ldpc_cnu.sv

@@ -5,6 +5,7 @@ fakeregfile_64x64.sv
 fakeram7_64x256.sv
 dzg_ldpc_cnu_add.sv
 dzg_ldpc_cnu_v2c.sv
+dzg_ldpc_cnu_fifo.sv
 dzg_ldpc_cnu_rec.sv
 dzg_ldpc_cnu_upd.sv
 dzg_ldpc_cnu.sv
