@@ -151,6 +151,13 @@ address and enable of the C2V record port and the choice between a read and
 a buffered write. appmem registers the read request once for every 512 bits
 of the APP word.
 
+The E3 tag reaches every lane, so cnu registers the fields that the lanes
+read (edge index and its one-hot form, first edge, first iteration) once for
+every eight lanes, and U1 holds its queue select, edge index and bank once
+for every 16 lanes. E3 compares the V2C before saturation with min1 and min2,
+which gives the same result as the saturated magnitude because neither
+exceeds 127, so the compares do not wait for the saturation.
+
 3.4 Edge order
 --------------
 
@@ -208,7 +215,7 @@ Memory             Shape                        Wrapper and macro             Ma
 =================  ===========================  ============================  ========
 APP, two banks     68 x 3,072 each              dzg_ram_1r1w, 64 x 64         192
 C2V records        46 x 13,440                  dzg_ram_sp_wide, 64 x 256     53
-V2C FIFO           64 x 3,456                   dzg_ram_1r1w, 64 x 64         54
+V2C FIFO           64 x 3,456                   dzg_ldpc_cnu_fifo, 64 x 64    54
 Hard-bit halves    64 x 384 (two halves of 22)  dzg_ram_1r1w, 64 x 64         6
 Rotation regs      2 x 68 x 9                   flops                         0
 Scoreboards        2 x 68                       flops                         0
@@ -234,7 +241,10 @@ of the write buffer, with a copy of its controls for every four macros.
 
 The V2C FIFO is read at the row of its head in every cycle where it holds an
 entry, so its read enable is a flop. That row is never the one being written,
-and the word is used only after the head issues at U0.
+and the word is used only after the head issues at U0. Its wrapper splits the
+word into groups of four macros (256 bits), each an instance of dzg_ram_1r1w
+with its own copy of the read enable and both pointers, registered from their
+next values.
 
 The update side needs per lane only min1, min2, the index and the product of
 the signs, because the sign of each V2C comes back from the FIFO. Its queue of
