@@ -404,13 +404,19 @@ module dzg_ldpc_ctrl_issue
   logic       [    Z_W-1:0] z_e1_q;
   ldpc_edge_t               edge_e2_q;
 
+  // The shifter has its own copy of the valid, kept apart because its lane
+  // masks load it heavily
+  (* keep *) logic shift_port_valid_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_valid_q <= 1'b0;
-      cnu_valid_q   <= 1'b0;
+      shift_valid_q      <= 1'b0;
+      shift_port_valid_q <= 1'b0;
+      cnu_valid_q        <= 1'b0;
     end else begin
-      shift_valid_q <= issue_e0;
-      cnu_valid_q   <= shift_valid_q;
+      shift_valid_q      <= issue_e0;
+      shift_port_valid_q <= issue_e0;
+      cnu_valid_q        <= shift_valid_q;
     end
   end
 
@@ -434,7 +440,7 @@ module dzg_ldpc_ctrl_issue
     end
   end
 
-  assign ctrl_shift_valid     = shift_valid_q;
+  assign ctrl_shift_valid     = shift_port_valid_q;
   assign ctrl_shift_delta     = delta_e1_q;
   assign ctrl_shift_z         = z_e1_q;
   assign ctrl_cnu_early_valid = shift_valid_q;
