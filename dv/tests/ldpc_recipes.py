@@ -380,6 +380,20 @@ def input_rate(draw):
             job(draw, bg=2, z=z, m=42, max_iter=1, snr=None)]
 
 
+def input_rate_sizes(draw):
+    """Two pairs of short noiseless jobs at every lifting size from 16 up,
+    largest first, one pair per graph order. Run with +LOAD_GROUP=2, each
+    pair loads back to back into two free banks. The reset latency of the
+    input port falls on the first, longest job."""
+    jobs = []
+    for z in sorted(lifting_sizes(limit=draw.z_max), reverse=True):
+        if z < 16:
+            continue
+        for bg in (1, 2, 2, 1):
+            jobs.append(job(draw, bg=bg, z=z, m=4, max_iter=1, snr=None))
+    return jobs
+
+
 def alt_stall(draw):
     z = z_capped(draw, 384)
     jobs = []
@@ -508,6 +522,7 @@ RECIPES = {
     "throughput": throughput,
     "throughput_m4": throughput_m4,
     "input_rate": input_rate,
+    "input_rate_sizes": input_rate_sizes,
     "ldpc_sweep": ldpc_sweep,
     "packer_edges": packer_edges,
     "bad_headers": bad_headers,

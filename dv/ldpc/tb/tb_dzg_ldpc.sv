@@ -229,12 +229,14 @@ module tb;
   int unsigned interval_limit  = 0;
   int unsigned interval_warmup = 2;
   int unsigned rate_min        = 0;
+  int unsigned load_group      = 0;
   int unsigned soft_hold       = 40;
   int unsigned hard_low        = 6;
 
   int unsigned register_checks = 0;
   int unsigned input_jobs      = 0;
   int unsigned job_z[$];
+  int unsigned job_bg[$];
   bit          test_over       = 1'b0;
   bit          in_soft_reset   = 1'b0;
   int unsigned hard_resets     = 0;
@@ -265,6 +267,7 @@ module tb;
     sweep = $test$plusargs("SWEEP");
     void'($value$plusargs("INTERVAL_WARMUP=%d", interval_warmup));
     void'($value$plusargs("RATE_MIN=%d", rate_min));
+    void'($value$plusargs("LOAD_GROUP=%d", load_group));
     void'($value$plusargs("RESET=%s", reset_plan));
     void'($value$plusargs("SOFT_HOLD=%d", soft_hold));
     void'($value$plusargs("RESET_LOW=%d", hard_low));
@@ -326,7 +329,10 @@ module tb;
         return $sformatf("%s: bad line %0d", path, count + 1);
       end
       u_source.push(last, data);
-      if (header) job_z.push_back(int'(data[31:16]));
+      if (header) begin
+        job_z.push_back(int'(data[31:16]));
+        job_bg.push_back(data[80] ? 2 : 1);
+      end
       header = last;
       count++;
       if (last) input_jobs++;
@@ -653,50 +659,88 @@ module tb;
   // Input tracking
   // ===========================================================================
 
-  // Job index of the packet on the input, per-job input rate while the
-  // job's beats are offered, and the jobs whose input is complete.
+  // Job index of the packet on the input, the jobs whose input is complete,
+  // and per job the beats taken over the cycles in which a beat was offered
+  // while a bank was free. A good header takes a bank and egress gives it
+  // back, and the testbench keeps its own count of free banks. A bank given
+  // back in cycle t counts from cycle t + 1, and a header taken in cycle t
+  // itself still counts.
+  typedef struct {
+    int unsigned bg;
+    int unsigned z;
+    longint      offered;
+    longint      accepted;
+  } rate_t;
+
   int unsigned input_job;
+  int          banks_free;
   longint      rate_offered;
   longint      rate_accepted;
-  real         rate_worst;
-  real         rate_sum;
-  int unsigned rate_jobs;
+  rate_t       rates[$];
 
-  initial rate_worst = 1.0;
+  initial begin
+    rate_offered  = 0;
+    rate_accepted = 0;
+  end
+
+  function automatic bit job_good(input int unsigned job);
+    return (job < u_scoreboard.jobs.size()) && (u_scoreboard.jobs[job].err == ERR_NONE);
+  endfunction
 
   function automatic bit rate_measured(input int unsigned job);
-    if ((hard_resets + soft_resets != 0) || (job >= job_z.size()) || (job >= u_scoreboard.jobs.size())) return 1'b0;
-    return (job_z[job] >= 16) && (u_scoreboard.jobs[job].err == ERR_NONE);
+    if ((hard_resets + soft_resets != 0) || (job >= job_z.size())) return 1'b0;
+    return (job_z[job] >= 16) && job_good(job);
   endfunction
 
   always @(posedge aclk) begin
+    bit bank_freed;
+    bit header;
+    bit header_taken;
+    bank_freed   = u_dut.u_ingress.egress_ingress_bank_free;
+    header       = !u_source.in_packet;
+    header_taken = aresetn && s_axis_tvalid && s_axis_tready && header && job_good(u_source.packets_accepted);
+    if (!u_dut.rst_n) banks_free <= 2;
+    else banks_free <= banks_free + int'(bank_freed) - int'(header_taken);
+    if ((rate_min != 0) && header_taken && (banks_free <= 0) && !bank_freed) begin
+      dzg_tb_pkg::report_error($sformatf("header of job %0d taken at cycle %0d with no bank free",
+                                         u_source.packets_accepted, cycle));
+    end
+  end
+
+  always @(posedge aclk) begin
     int unsigned job;
-    longint      offered;
-    longint      accepted;
-    real         rate;
+    bit          counted;
     if (aresetn && s_axis_tvalid) begin
-      job      = input_job;
-      offered  = rate_offered + 1;
-      accepted = rate_accepted + (s_axis_tready ? 1 : 0);
-      if (s_axis_tready && !u_source.in_packet) begin
-        job      = u_source.packets_accepted;
-        offered  = 1;
-        accepted = 1;
-      end
+      job     = u_source.in_packet ? input_job : u_source.packets_accepted;
+      counted = u_source.in_packet || (banks_free > 0) || s_axis_tready;
       if (s_axis_tready && s_axis_tlast) begin
         u_scoreboard.input_done(job);
         if (rate_measured(job)) begin
-          rate = real'(accepted) / real'(offered);
-          rate_sum   <= rate_sum + rate;
-          rate_jobs  <= rate_jobs + 1;
-          rate_worst <= (rate < rate_worst) ? rate : rate_worst;
+          rates.push_back('{job_bg[job], job_z[job], rate_offered + longint'(counted), rate_accepted + 1});
         end
+        rate_offered  <= 0;
+        rate_accepted <= 0;
+      end else begin
+        rate_offered  <= rate_offered + longint'(counted);
+        rate_accepted <= rate_accepted + longint'(s_axis_tready);
       end
-      input_job     <= job;
-      rate_offered  <= offered;
-      rate_accepted <= accepted;
+      if (s_axis_tready) input_job <= job;
     end
   end
+
+  // +LOAD_GROUP=N offers the jobs N at a time, each group once every job
+  // before it has sent its status beat, so that a group of two loads into
+  // two free banks.
+  task automatic offer_in_groups();
+    int budget;
+    budget = 0;
+    while ((budget < int'(input_jobs)) && !test_over) begin
+      budget += int'(load_group);
+      u_source.packet_budget = budget;
+      while ((u_scoreboard.job_index < budget) && (budget < int'(input_jobs)) && !test_over) @(posedge aclk);
+    end
+    u_source.packet_budget = -1;
+  endtask
 
   // ===========================================================================
   // Resets and output stalls
@@ -941,6 +985,11 @@ module tb;
 
     // traffic
     run_commands_with("pre");
+    if (load_group != 0) begin
+      fork
+        offer_in_groups();
+      join_none
+    end
     u_source.enable = 1'b1;
     run_timed_commands();
     while (!(u_scoreboard.done() && u_source.idle()) && !test_over) @(posedge aclk);
@@ -957,15 +1006,33 @@ module tb;
              u_scoreboard.total_lost, hard_resets, soft_resets);
     if (in_soft_reset) finish_test("soft reset still in force at the end");
 
+    // per job, then the lowest of each graph
     if (rate_min != 0) begin
-      if (rate_jobs == 0) begin
-        finish_test("input rate not measured, no decoded job with Z of 16 or more");
-      end else begin
-        $display("INPUT RATE mean %0.1f, lowest %0.1f per mille over %0d jobs (minimum %0d)",
-                 1000.0 * rate_sum / real'(rate_jobs), 1000.0 * rate_worst, rate_jobs, rate_min);
-        if (1000.0 * rate_worst < real'(rate_min)) begin
-          finish_test($sformatf("input rate %0.1f per mille below %0d", 1000.0 * rate_worst, rate_min));
+      real   lowest[2];
+      int    sizes[2];
+      string missed;
+      lowest = '{1.0, 1.0};
+      sizes  = '{0, 0};
+      missed = "";
+      foreach (rates[i]) begin
+        real rate;
+        rate = real'(rates[i].accepted) / real'(rates[i].offered);
+        $display("INPUT RATE base graph %0d Z %3d: %6.1f per mille, %0d beats in %0d cycles with a bank free",
+                 rates[i].bg, rates[i].z, 1000.0 * rate, rates[i].accepted, rates[i].offered);
+        if (rate < lowest[rates[i].bg-1]) lowest[rates[i].bg-1] = rate;
+        sizes[rates[i].bg-1]++;
+        if (1000.0 * rate < real'(rate_min)) missed = {missed, $sformatf(" BG%0d Z %0d", rates[i].bg, rates[i].z)};
+      end
+      for (int graph = 0; graph < 2; graph++) begin
+        if (sizes[graph] != 0) begin
+          $display("INPUT RATE base graph %0d lowest %0.1f per mille over %0d jobs (minimum %0d)", graph + 1,
+                   1000.0 * lowest[graph], sizes[graph], rate_min);
         end
+      end
+      if (rates.size() == 0) begin
+        finish_test("input rate not measured, no decoded job with Z of 16 or more");
+      end else if (missed != "") begin
+        finish_test({"input rate below the minimum at", missed});
       end
     end
 
