@@ -743,6 +743,43 @@ module tb;
   endtask
 
   // ===========================================================================
+  // In-flight limits
+  // ===========================================================================
+
+  // Hold flags and counts of ctrl's issue stage, read by name. The closest
+  // approach to the layer limit is the fewest cycles between a cycle with
+  // the limit's number of layers in flight and a later issue of a layer's
+  // last edge.
+  longint      edge_holds;
+  longint      layer_holds;
+  int unsigned edges_peak;
+  longint      layers_full_cycle;
+  longint      layers_closest;
+
+  initial begin
+    edge_holds        = 0;
+    layer_holds       = 0;
+    edges_peak        = 0;
+    layers_full_cycle = -1;
+    layers_closest    = -1;
+  end
+
+  always @(posedge aclk) begin
+    if (u_dut.rst_n) begin
+      if (u_dut.u_ctrl.u_issue.head_valid_q && !u_dut.u_ctrl.u_issue.head_pending_q) begin
+        if (u_dut.u_ctrl.u_issue.edges_full_q) edge_holds <= edge_holds + 1;
+        if (u_dut.u_ctrl.u_issue.head_edge_q.last && u_dut.u_ctrl.u_issue.layers_full_q) layer_holds <= layer_holds + 1;
+      end
+      if (int'(u_dut.u_ctrl.u_issue.edges_inflight_q) > edges_peak) edges_peak <= u_dut.u_ctrl.u_issue.edges_inflight_q;
+      if (int'(u_dut.u_ctrl.u_issue.layers_inflight_q) == dzg_ldpc_pkg::LAYERS_INFLIGHT) layers_full_cycle <= cycle;
+      if (u_dut.u_ctrl.u_issue.issue_e0 && u_dut.u_ctrl.u_issue.head_edge_q.last && (layers_full_cycle >= 0) &&
+          ((layers_closest < 0) || (cycle - layers_full_cycle < layers_closest))) begin
+        layers_closest <= cycle - layers_full_cycle;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Resets and output stalls
   // ===========================================================================
 
@@ -1005,6 +1042,9 @@ module tb;
              u_scoreboard.total_output, u_scoreboard.total_aborted, u_scoreboard.total_dropped,
              u_scoreboard.total_lost, hard_resets, soft_resets);
     if (in_soft_reset) finish_test("soft reset still in force at the end");
+    $display("INFLIGHT edges peak %0d of %0d, held %0d cycles; layers held %0d cycles, closest approach %s",
+             edges_peak, dzg_ldpc_pkg::EDGES_INFLIGHT, edge_holds, layer_holds,
+             (layers_closest < 0) ? "none" : $sformatf("%0d cycles", layers_closest));
 
     // per job, then the lowest of each graph
     if (rate_min != 0) begin
