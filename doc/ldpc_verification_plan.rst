@@ -52,7 +52,8 @@ All testbenches are module-based SystemVerilog with tasks and bus-functional
 models, and print one verdict line. ``dv/run_tests.py`` runs the lists
 ``dv/tests/ldpc_units.txt`` and ``dv/tests/ldpc_tests.txt``. A test listed in
 ``dv/tests/ldpc_known_issues.txt`` fails on a known design fault, is reported
-on every run and does not fail the run. The list is empty.
+on every run and does not fail the run. It holds ``input_rate_sizes``
+(section 2.2).
 
 2.1 Unit testbenches
 --------------------
@@ -110,7 +111,11 @@ Test                    Purpose
 ``throughput``          Base graph 1, Z = 384, M = 46, eight iterations, back to
                         back, output ready 50%, at most 4,000 cycles per block
 ``throughput_m4``       The same at M = 4, at most 1,000 cycles per block
-``input_rate``          Accepted input beats per cycle at Z = 384
+``input_rate``          Accepted input beats per cycle at Z = 384, at least 990 per
+                        mille per job
+``input_rate_sizes``    The same at every lifting size from 16 up on both graphs,
+                        two pairs of M = 4 jobs of one iteration per size, each
+                        pair loaded back to back into two free banks
 ``bad_headers``         Every header error code and both length errors among good
                         jobs
 ``alt_stall``           Alternating large and small jobs with the output held
@@ -129,6 +134,96 @@ Test                    Purpose
 ``ldpc_sweep``          Cycles per block for every M of both graphs
                         (``make ldpc-sweep``)
 ======================  ==========================================================
+
+The input rate of a job is the number of its beats taken divided by the
+number of cycles in which one of its beats was offered while a bank was free.
+The testbench keeps its own count of free banks: a good header takes one, and
+the bank-free event of egress, read by name, gives one back from the next
+cycle. A header that waits for a bank is therefore not counted against the
+rate. With +LOAD_GROUP=2 the source offers the jobs two at a time, each pair
+once every earlier job has sent its status beat. The rate is printed per job
+with its graph and Z, and the lowest per graph. In ``make ldpc-test-top``,
+``input_rate_sizes`` reads 1000.0 per mille at every size from 18 to 384 on
+both graphs, apart from the first job, whose header waits two cycles for
+the input port to leave reset (996.5). At Z = 16 the second job of each pair is
+refused one beat, 961.5 per mille on base graph 1 and 928.6 on base graph 2,
+so the test is a known issue.
+
+2.3 In-flight limits
+--------------------
+
+ctrl holds an edge when 64 edges are issued and not written, and holds a
+layer's last edge when three layers are in flight (architecture document,
+section 3.3). The control unit's testbench reaches both limits with a
+check-node model that delays writes. No legal traffic reaches
+either limit at the top level, for the reasons below, so no top-level test
+requires a hold. The top-level testbench reads the issue stage's hold flags
+and counts by name and prints in every test the peak number of edges in
+flight, the cycles held at each limit and the closest approach to the layer
+limit (``INFLIGHT`` line).
+
+The argument uses the rules of section 3.3 with the read-to-write latency
+P = 6: a layer whose last edge issues in cycle t writes first in cycle t + P
+at the earliest, its writes follow in consecutive cycles in issue order, and
+they start only after the previous layer's last write. An edge counts as in
+flight from the cycle after its issue through its write, and a layer from the
+cycle after its last issue through its last write.
+
+*Edge limit.* Once a layer's writes start, one edge is written per cycle and
+at most one issued, so the count of edges in flight rises only in cycles
+without a write. When writes resume after such a gap, in cycle t + P of a
+layer of degree d, every earlier layer is written, and at most P - 1 later
+edges have issued. At most d + P - 1 edges are therefore in flight: 24 on
+base graph 1 (d = 19) and 15 on base graph 2 (d = 10). A job in the other
+bank changes nothing, because the bound depends only on the write order, and
+layer 1 of the next iteration is not issued while the speculative layer
+waits for the verdict. The measured peak is 24 in ``make ldpc-test-top``,
+``early_stop`` and ``overlap`` included, and in ``make ldpc-sweep``.
+
+*Layer limit.* Let H be the layer whose last edge is due in cycle T, and A, B
+and C the three layers issued before it, all of which must be in flight for a
+hold. B and C have written nothing while A is in flight, so in one bank no
+edge of C or H may read a column of B, and no edge of H a column of C: rows
+B, C and H must share no column. On base graph 1 no three consecutive rows
+are disjoint in this way, and on both graphs no row is disjoint from row 0,
+which rules out the iteration boundary and the speculative layer. Two cases
+are left: on base graph 2 the disjoint triples that start at rows 29, 31, 33,
+35, 36, 37 and 38, and a job boundary where the last two rows of one job are
+disjoint and H is row 0 of the next job in the other bank.
+
+Timing rules out both. H's last edge issues at T >= t_A + d_B + d_C + d_H,
+with t_A the last issue of A and d the degrees, and A is in flight only while
+T <= e_A, its last write. The lag e - t of a layer is at most P - 1 + d when
+its writes follow a gap, at most the larger of P - 1 + d and the previous
+lag when the previous row is disjoint from it, and at most the larger of
+P - 1 + d and d_prev + d - 2 when the previous row shares a column with it.
+The following table gives the bound for every remaining case.
+
+=====================  ==========  ===================  ====================
+Case                   Rows of A   Lag of A at P = 6    d_B + d_C + d_H
+=====================  ==========  ===================  ====================
+BG2 triples            28 to 37    10 (rows 20 to 40    11 or more
+                                   of degree 5 at most,
+                                   rows 19 and 20 share)
+BG2 job end, M >= 22   19 to 39    10                   15 or more
+BG2 job end, M 13, 19  10, 16      10                   17
+BG1 job end, M >= 22   19 to 43    11 (degree 6 at      17 or more
+                                   most from row 20)
+BG1 job end, M 18, 19  15, 16      12                   20
+=====================  ==========  ===================  ====================
+
+The closest approach measured is 2 cycles, on base graph 2 between rows 30
+and 33 (``make ldpc-sweep``, which runs every M of both graphs, and the
+``mixed`` tests of ``make ldpc-test-top``).
+
+At P = 7 every lag bound grows by one. The edge bound becomes 25 and the job
+boundaries keep a margin of 4 cycles or more. The base graph 2 triples,
+however, are no longer excluded by the arithmetic (a lag of 11 against a
+degree sum of 11), and whether the limit is then reached depends on the edge
+order of the graph table. The ``INFLIGHT`` line of ``make ldpc-sweep`` shows
+the outcome after such a change: any cycle held at the layer limit means the
+limit is reachable, and a top-level test on base graph 2 with M of 34 or more
+should then require it.
 
 3. Assertions
 =============
