@@ -699,7 +699,7 @@ module tb;
     bank_freed   = u_dut.u_ingress.egress_ingress_bank_free;
     header       = !u_source.in_packet;
     header_taken = aresetn && s_axis_tvalid && s_axis_tready && header && job_good(u_source.packets_accepted);
-    if (!u_dut.rst_n) banks_free <= 2;
+    if (!aresetn || in_soft_reset) banks_free <= 2;
     else banks_free <= banks_free + int'(bank_freed) - int'(header_taken);
     if ((rate_min != 0) && header_taken && (banks_free <= 0) && !bank_freed) begin
       dzg_tb_pkg::report_error($sformatf("header of job %0d taken at cycle %0d with no bank free",
@@ -765,12 +765,12 @@ module tb;
   end
 
   always @(posedge aclk) begin
-    if (u_dut.rst_n) begin
+    if (aresetn) begin
       if (u_dut.u_ctrl.u_issue.head_valid_q && !u_dut.u_ctrl.u_issue.head_pending_q) begin
         if (u_dut.u_ctrl.u_issue.edges_full_q) edge_holds <= edge_holds + 1;
         if (u_dut.u_ctrl.u_issue.head_edge_q.last && u_dut.u_ctrl.u_issue.layers_full_q) layer_holds <= layer_holds + 1;
       end
-      if (int'(u_dut.u_ctrl.u_issue.edges_inflight_q) > edges_peak) edges_peak <= u_dut.u_ctrl.u_issue.edges_inflight_q;
+      if (int'(u_dut.u_ctrl.u_issue.edges_inflight_q) > edges_peak) edges_peak <= 32'(u_dut.u_ctrl.u_issue.edges_inflight_q);
       if (int'(u_dut.u_ctrl.u_issue.layers_inflight_q) == dzg_ldpc_pkg::LAYERS_INFLIGHT) layers_full_cycle <= cycle;
       if (u_dut.u_ctrl.u_issue.issue_e0 && u_dut.u_ctrl.u_issue.head_edge_q.last && (layers_full_cycle >= 0) &&
           ((layers_closest < 0) || (cycle - layers_full_cycle < layers_closest))) begin
