@@ -153,16 +153,16 @@ so the test is a known issue.
 --------------------
 
 ctrl holds an edge when 64 edges are issued and not written, and holds a
-layer's last edge when three layers are in flight (architecture document,
-section 3.3). The control unit's testbench reaches both limits with a
-check-node model that delays writes. No legal traffic reaches
-either limit at the top level, for the reasons below, so no top-level test
-requires a hold. The top-level testbench reads the issue stage's hold flags
+layer's last edge when three layers are in flight (LDPC decoder
+architecture, section 3.3). The control unit's testbench reaches both limits
+with a check-node model that delays writes. No legal traffic reaches either
+limit at the top level, for the reasons below, so no top-level test requires
+a hold. The top-level testbench reads the issue stage's hold flags
 and counts by name and prints in every test the peak number of edges in
 flight, the cycles held at each limit and the closest approach to the layer
 limit (``INFLIGHT`` line).
 
-The argument uses the rules of section 3.3 with the read-to-write latency
+The argument uses the rules of that section with the read-to-write latency
 P = 6: a layer whose last edge issues in cycle t writes first in cycle t + P
 at the earliest, its writes follow in consecutive cycles in issue order, and
 they start only after the previous layer's last write. An edge counts as in
@@ -216,13 +216,13 @@ The closest approach measured is 2 cycles, on base graph 2 between rows 30
 and 33 (``make ldpc-sweep``, which runs every M of both graphs, and the
 ``mixed`` tests of ``make ldpc-test-top``).
 
-At P = 7 every lag bound grows by one. The edge bound becomes 25 and the job
+At P = 7 every lag bound grows by one at most. The edge bound becomes 25 and the job
 boundaries keep a margin of 4 cycles or more. The base graph 2 triples,
 however, are no longer excluded by the arithmetic (a lag of 11 against a
 degree sum of 11), and whether the limit is then reached depends on the edge
 order of the graph table. The ``INFLIGHT`` line of ``make ldpc-sweep`` shows
 the outcome after such a change: any cycle held at the layer limit means the
-limit is reachable, and a top-level test on base graph 2 with M of 34 or more
+limit is reachable, and a top-level test on base graph 2 with M of 32 or more
 should then require it.
 
 3. Assertions
