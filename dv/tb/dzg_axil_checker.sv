@@ -74,6 +74,9 @@ module dzg_axil_checker (
   a_reset_quiet : assert property (@(negedge aclk) in_reset_window |-> !(awready || wready || arready || bvalid || rvalid))
   else dzg_tb_pkg::report_error("axil: ready or response valid high in reset");
 
+  a_reset_requests : assert property (@(posedge aclk) !aresetn |-> !(awvalid || wvalid || arvalid))
+  else dzg_tb_pkg::report_error("axil: request valid high in reset");
+
   a_known : assert property (@(posedge aclk) disable iff (!aresetn)
                              !$isunknown({awvalid, awready, wvalid, wready, bvalid, bready,
                                           arvalid, arready, rvalid, rready}))
