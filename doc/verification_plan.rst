@@ -120,6 +120,8 @@ Test                    Purpose
 ``soft_reset_traffic``  Soft reset in each phase under traffic
 ``regs_reset``          Register reset values
 ``regs_access``         Register access types, byte writes, SLVERR, counters
+``axil_overlap``        Overlapping register writes and reads with held and
+                        random responses, reads around each write taking effect
 ``halfiter_sweep``      Half-iteration length at every legal K (``make sweep``)
 ======================  ==========================================================
 

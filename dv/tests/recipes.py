@@ -388,6 +388,27 @@ def regs_access(rng):
             make_job(rng, tag(), 40, snr=-4.0, max_iter=1, crc_sel=CRC_A)]
 
 
+def axil_overlap(rng):
+    """One job of each error code 1 to 10 after a decoded one, so that
+    ERR_STATUS holds ten bits for the write-one-to-clear cases."""
+    tag = Tags(rng)
+    f1, f2 = lte.qpp_coeffs(64)
+    jobs = [make_job(rng, tag(), 64, max_iter=1),
+            raw_job(rng, tag(), 44, 0, f1, f2),
+            raw_job(rng, tag(), 64, 64, f1, f2),
+            raw_job(rng, tag(), 64, 0, f1 + 1, f2),
+            raw_job(rng, tag(), 64, 0, f1, f2 + 1),
+            raw_job(rng, tag(), 64, 0, f1, f2, max_iter=0),
+            raw_job(rng, tag(), 64, 0, f1, f2, crc_sel=3),
+            raw_job(rng, tag(), 64, 0, f1, f2, stop_mode=STOP_CRC),
+            raw_job(rng, tag(), 64, 0, f1, f2, reserved=1)]
+    for delta in (-2, 3):
+        job = make_job(rng, tag(), 64, max_iter=1)
+        job.length_error = delta
+        jobs.append(job)
+    return jobs
+
+
 def crc_odd_w(rng):
     """CRC early stop after the first D1 at the odd-W sizes of N = 8."""
     tag = Tags(rng)
@@ -505,6 +526,7 @@ RECIPES = {
     "soft_reset_alone": soft_reset_alone,
     "soft_reset_traffic": soft_reset_traffic,
     "regs_access": regs_access,
+    "axil_overlap": axil_overlap,
     "crc_odd_w": crc_odd_w,
     "crc_k1088": crc_k1088,
     "crc_each_poly": crc_each_poly,
@@ -626,6 +648,8 @@ def regs(name):
         return reset_value_checks()
     if name == "regs_access":
         return regs_access_checks()
+    if name == "axil_overlap":
+        return counter_checks() + [command("post", "O")]
     lines = []
     if name in POLYS:
         poly_a, poly_b = POLYS[name]
@@ -654,6 +678,8 @@ def regs(name):
 #   S  soft reset: data 1 begins it, data 0 ends it
 #   B  output held until the input is refused for addr cycles in a row
 #   E  input limited to data packets from the start (FFFFFFFF no limit)
+#   O  overlapping writes and reads on the register port, checked against
+#      a model of the CRC polynomials and ERR_STATUS
 # The mask of H and S names the phases the block must be in: bit 0 inside
 # an input packet, bit 1 inside an output packet, bit 2 in a half-iteration.
 
