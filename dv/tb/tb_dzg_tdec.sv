@@ -736,55 +736,55 @@ module tb;
   localparam logic [11:0] ADDR_LAST          = 12'h030;
   localparam logic [31:0] POLY_A_RESET       = 32'h0086_4CFB;
   localparam logic [31:0] POLY_B_RESET       = 32'h0080_0063;
-  localparam logic [31:0] POLY_BITS          = 32'h00FF_FFFF;
-  localparam logic [31:0] ERR_BITS           = 32'h0000_0FFE;
+  localparam logic [31:0] OVERLAP_POLY_BITS  = 32'h00FF_FFFF;
+  localparam logic [31:0] OVERLAP_ERR_BITS   = 32'h0000_0FFE;
   localparam longint      OVERLAP_WAIT_LIMIT = 5000;
   localparam int          OVERLAP_BATCHES    = 80;
-  localparam int          OFFSET_SPAN        = 2;
+  localparam int          OVERLAP_SPAN       = 2;
 
-  logic [31:0] model_poly_a;
-  logic [31:0] model_poly_b;
-  logic [31:0] model_err;
-  logic [11:0] posted_write_addr[$];
-  logic [31:0] posted_write_data[$];
-  logic [3:0]  posted_write_strb[$];
-  logic [11:0] posted_read_addr[$];
-  int unsigned writes_checked;
-  int unsigned reads_checked;
-  int unsigned poly_offsets[int];
-  int unsigned err_offsets[int];
+  logic [31:0] overlap_poly_a;
+  logic [31:0] overlap_poly_b;
+  logic [31:0] overlap_err;
+  logic [11:0] overlap_write_addr[$];
+  logic [31:0] overlap_write_data[$];
+  logic [3:0]  overlap_write_strb[$];
+  logic [11:0] overlap_read_addr[$];
+  int unsigned overlap_writes_checked;
+  int unsigned overlap_reads_checked;
+  int unsigned overlap_poly_offsets[int];
+  int unsigned overlap_err_offsets[int];
 
-  function automatic logic [31:0] byte_bits(input logic [3:0] strb);
+  function automatic logic [31:0] overlap_lanes(input logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
-  function automatic logic [1:0] model_resp(input logic [11:0] addr);
+  function automatic logic [1:0] overlap_resp(input logic [11:0] addr);
     return (addr[11:2] <= ADDR_LAST[11:2]) ? 2'b00 : 2'b10;
   endfunction
 
-  function automatic void model_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb);
+  function automatic void overlap_model_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb);
     logic [31:0] lanes;
-    lanes = byte_bits(strb);
+    lanes = overlap_lanes(strb);
     case (addr[11:2])
-      ADDR_CRC_POLY_A[11:2]: model_poly_a = ((model_poly_a & ~lanes) | (data & lanes)) & POLY_BITS;
-      ADDR_CRC_POLY_B[11:2]: model_poly_b = ((model_poly_b & ~lanes) | (data & lanes)) & POLY_BITS;
-      ADDR_ERR_STATUS[11:2]: model_err    = model_err & ~(data & lanes);
+      ADDR_CRC_POLY_A[11:2]: overlap_poly_a = ((overlap_poly_a & ~lanes) | (data & lanes)) & OVERLAP_POLY_BITS;
+      ADDR_CRC_POLY_B[11:2]: overlap_poly_b = ((overlap_poly_b & ~lanes) | (data & lanes)) & OVERLAP_POLY_BITS;
+      ADDR_ERR_STATUS[11:2]: overlap_err    = overlap_err & ~(data & lanes);
       default: ;
     endcase
   endfunction
 
   // only ID, the two polynomials, ERR_STATUS and unmapped offsets are used
-  function automatic logic [31:0] model_read(input logic [11:0] addr);
+  function automatic logic [31:0] overlap_model_read(input logic [11:0] addr);
     case (addr[11:2])
       ADDR_ID[11:2]:         return ID_VALUE;
-      ADDR_CRC_POLY_A[11:2]: return model_poly_a;
-      ADDR_CRC_POLY_B[11:2]: return model_poly_b;
-      ADDR_ERR_STATUS[11:2]: return model_err;
+      ADDR_CRC_POLY_A[11:2]: return overlap_poly_a;
+      ADDR_CRC_POLY_B[11:2]: return overlap_poly_b;
+      ADDR_ERR_STATUS[11:2]: return overlap_err;
       default:               return '0;
     endcase
   endfunction
 
-  function automatic logic [11:0] random_addr();
+  function automatic logic [11:0] overlap_random_addr();
     logic [11:0] word;
     case ($urandom_range(5))
       0, 1:    word = ADDR_CRC_POLY_A;
@@ -796,22 +796,22 @@ module tb;
     return word | 12'($urandom_range(3));
   endfunction
 
-  task automatic post_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                            input int unsigned addr_delay, input int unsigned data_delay);
-    posted_write_addr.push_back(addr);
-    posted_write_data.push_back(data);
-    posted_write_strb.push_back(strb);
+  task automatic overlap_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                               input int unsigned addr_delay, input int unsigned data_delay);
+    overlap_write_addr.push_back(addr);
+    overlap_write_data.push_back(data);
+    overlap_write_strb.push_back(strb);
     u_axil.post_write(addr, data, strb, addr_delay, data_delay);
   endtask
 
-  task automatic post_read(input logic [11:0] addr, input int unsigned delay);
-    posted_read_addr.push_back(addr);
+  task automatic overlap_read(input logic [11:0] addr, input int unsigned delay);
+    overlap_read_addr.push_back(addr);
     u_axil.post_read(addr, delay);
   endtask
 
   // Every write is taken only after the previous response and answered
   // once, and every read matches the model in cycle order.
-  task automatic check_overlap(input string where);
+  task automatic overlap_check(input string where);
     bit          complete;
     int unsigned next_write;
     u_axil.overlap_wait(OVERLAP_WAIT_LIMIT, complete);
@@ -829,7 +829,7 @@ module tb;
                                          u_axil.reads_posted));
     end
 
-    for (int k = writes_checked; k < posted_write_addr.size(); k++) begin
+    for (int k = overlap_writes_checked; k < overlap_write_addr.size(); k++) begin
       longint both;
       both = (u_axil.aw_taken[k] > u_axil.w_taken[k]) ? u_axil.aw_taken[k] : u_axil.w_taken[k];
       register_checks++;
@@ -841,56 +841,56 @@ module tb;
         dzg_tb_pkg::report_error($sformatf("%s: write %0d answered in cycle %0d, address and data taken by cycle %0d", where,
                                            k, u_axil.b_seen[k].first_valid, both));
       end
-      if (u_axil.b_seen[k].resp !== model_resp(posted_write_addr[k])) begin
+      if (u_axil.b_seen[k].resp !== overlap_resp(overlap_write_addr[k])) begin
         dzg_tb_pkg::report_error($sformatf("%s: write %0d to %03h answered %0d, expected %0d", where, k,
-                                           posted_write_addr[k], u_axil.b_seen[k].resp, model_resp(posted_write_addr[k])));
+                                           overlap_write_addr[k], u_axil.b_seen[k].resp, overlap_resp(overlap_write_addr[k])));
       end
     end
 
-    next_write = writes_checked;
-    for (int j = reads_checked; j < posted_read_addr.size(); j++) begin
+    next_write = overlap_writes_checked;
+    for (int j = overlap_reads_checked; j < overlap_read_addr.size(); j++) begin
       logic [31:0] expected;
-      while ((next_write < posted_write_addr.size()) && (u_axil.b_seen[next_write].first_valid <= u_axil.ar_taken[j])) begin
-        model_write(posted_write_addr[next_write], posted_write_data[next_write], posted_write_strb[next_write]);
+      while ((next_write < overlap_write_addr.size()) && (u_axil.b_seen[next_write].first_valid <= u_axil.ar_taken[j])) begin
+        overlap_model_write(overlap_write_addr[next_write], overlap_write_data[next_write], overlap_write_strb[next_write]);
         next_write++;
       end
-      expected = model_read(posted_read_addr[j]);
+      expected = overlap_model_read(overlap_read_addr[j]);
       register_checks++;
-      if ((u_axil.r_seen[j].data !== expected) || (u_axil.r_seen[j].resp !== model_resp(posted_read_addr[j]))) begin
+      if ((u_axil.r_seen[j].data !== expected) || (u_axil.r_seen[j].resp !== overlap_resp(overlap_read_addr[j]))) begin
         dzg_tb_pkg::report_error($sformatf("%s: read %0d of %03h taken in cycle %0d gave %08h response %0d, expected %08h response %0d after %0d writes",
-                                           where, j, posted_read_addr[j], u_axil.ar_taken[j], u_axil.r_seen[j].data,
-                                           u_axil.r_seen[j].resp, expected, model_resp(posted_read_addr[j]), next_write));
+                                           where, j, overlap_read_addr[j], u_axil.ar_taken[j], u_axil.r_seen[j].data,
+                                           u_axil.r_seen[j].resp, expected, overlap_resp(overlap_read_addr[j]), next_write));
       end
     end
-    while (next_write < posted_write_addr.size()) begin
-      model_write(posted_write_addr[next_write], posted_write_data[next_write], posted_write_strb[next_write]);
+    while (next_write < overlap_write_addr.size()) begin
+      overlap_model_write(overlap_write_addr[next_write], overlap_write_data[next_write], overlap_write_strb[next_write]);
       next_write++;
     end
-    writes_checked = posted_write_addr.size();
-    reads_checked  = posted_read_addr.size();
+    overlap_writes_checked = overlap_write_addr.size();
+    overlap_reads_checked  = overlap_read_addr.size();
   endtask
 
   // One write and one read of a register, the read's address taken shift
   // cycles after the write's address and data (before them when negative).
-  task automatic read_around_write(input logic [11:0] addr, input logic [31:0] data, input int shift,
-                                   input string where);
+  task automatic overlap_read_around(input logic [11:0] addr, input logic [31:0] data, input int shift,
+                                     input string where);
     int unsigned write;
     int unsigned read;
     int          offset;
-    write = posted_write_addr.size();
-    read  = posted_read_addr.size();
+    write = overlap_write_addr.size();
+    read  = overlap_read_addr.size();
     if (shift < 0) begin
-      post_write(addr, data, 4'hF, -shift, -shift);
-      post_read(addr, 0);
+      overlap_write(addr, data, 4'hF, -shift, -shift);
+      overlap_read(addr, 0);
     end else begin
-      post_write(addr, data, 4'hF, 0, 0);
-      post_read(addr, shift);
+      overlap_write(addr, data, 4'hF, 0, 0);
+      overlap_read(addr, shift);
     end
-    check_overlap(where);
+    overlap_check(where);
     if (test_over) return;
     offset = int'(u_axil.ar_taken[read] - u_axil.b_seen[write].first_valid);
-    if (addr[11:2] == ADDR_ERR_STATUS[11:2]) err_offsets[offset]++;
-    else poly_offsets[offset]++;
+    if (addr[11:2] == ADDR_ERR_STATUS[11:2]) overlap_err_offsets[offset]++;
+    else overlap_poly_offsets[offset]++;
   endtask
 
   task automatic axil_overlap(input string where);
@@ -901,30 +901,30 @@ module tb;
     logic [31:0] bits;
     int          shift;
 
-    model_poly_a   = POLY_A_RESET;
-    model_poly_b   = POLY_B_RESET;
-    model_err      = u_scoreboard.err_bits;
-    writes_checked = 0;
-    reads_checked  = 0;
-    poly_offsets.delete();
-    err_offsets.delete();
-    if ((model_err & ERR_BITS) == '0) dzg_tb_pkg::report_error({where, ": no ERR_STATUS bit set to clear"});
+    overlap_poly_a   = POLY_A_RESET;
+    overlap_poly_b   = POLY_B_RESET;
+    overlap_err      = u_scoreboard.err_bits;
+    overlap_writes_checked = 0;
+    overlap_reads_checked  = 0;
+    overlap_poly_offsets.delete();
+    overlap_err_offsets.delete();
+    if ((overlap_err & OVERLAP_ERR_BITS) == '0) dzg_tb_pkg::report_error({where, ": no ERR_STATUS bit set to clear"});
     u_axil.overlap_start();
 
     // values at the start
-    post_read(ADDR_CRC_POLY_A, 0);
-    post_read(ADDR_CRC_POLY_B, 0);
-    post_read(ADDR_ERR_STATUS, 0);
-    check_overlap({where, ", start"});
+    overlap_read(ADDR_CRC_POLY_A, 0);
+    overlap_read(ADDR_CRC_POLY_B, 0);
+    overlap_read(ADDR_ERR_STATUS, 0);
+    overlap_check({where, ", start"});
 
     // address and data apart, in either order, and together
     foreach (addr_delays[i]) begin
       int unsigned write;
       longint      lead;
-      write = posted_write_addr.size();
-      post_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, addr_delays[i], data_delays[i]);
-      post_read(ADDR_CRC_POLY_A, addr_delays[i] + data_delays[i] + 6);
-      check_overlap($sformatf("%s, address %0d and data %0d cycles late", where, addr_delays[i], data_delays[i]));
+      write = overlap_write_addr.size();
+      overlap_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, addr_delays[i], data_delays[i]);
+      overlap_read(ADDR_CRC_POLY_A, addr_delays[i] + data_delays[i] + 6);
+      overlap_check($sformatf("%s, address %0d and data %0d cycles late", where, addr_delays[i], data_delays[i]));
       if (test_over) return;
       lead = u_axil.w_taken[write] - u_axil.aw_taken[write];
       if (((addr_delays[i] < data_delays[i]) && (lead <= 0)) || ((addr_delays[i] > data_delays[i]) && (lead >= 0)) ||
@@ -939,13 +939,13 @@ module tb;
     // data or address coming only after the release in rounds 1 and 2
     for (int round = 0; round < 3; round++) begin
       int unsigned write;
-      write = posted_write_addr.size();
+      write = overlap_write_addr.size();
       u_axil.b_hold = 1'b1;
-      post_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, 0, 0);
-      post_write(ADDR_CRC_POLY_B, $urandom(), 4'hF, (round == 2) ? 30 : 0, (round == 1) ? 30 : 0);
-      post_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, 0, 0);
-      post_read(ADDR_CRC_POLY_A, 8);
-      post_read(ADDR_CRC_POLY_B, 0);
+      overlap_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, 0, 0);
+      overlap_write(ADDR_CRC_POLY_B, $urandom(), 4'hF, (round == 2) ? 30 : 0, (round == 1) ? 30 : 0);
+      overlap_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, 0, 0);
+      overlap_read(ADDR_CRC_POLY_A, 8);
+      overlap_read(ADDR_CRC_POLY_B, 0);
       repeat (24) @(posedge aclk);
       if ((u_axil.aw_taken.size() != write + 1) || (u_axil.w_taken.size() != write + 1) || !s_axil_bvalid ||
           (s_axil_awvalid != (round != 2)) || (s_axil_wvalid != (round != 1))) begin
@@ -954,13 +954,13 @@ module tb;
                                            s_axil_bvalid, s_axil_awvalid, s_axil_wvalid));
       end
       u_axil.b_hold = 1'b0;
-      post_read(ADDR_CRC_POLY_A, 0);
-      post_read(ADDR_CRC_POLY_B, 0);
-      check_overlap($sformatf("%s, response held, round %0d", where, round));
+      overlap_read(ADDR_CRC_POLY_A, 0);
+      overlap_read(ADDR_CRC_POLY_B, 0);
+      overlap_check($sformatf("%s, response held, round %0d", where, round));
       if (test_over) return;
-      post_read(ADDR_CRC_POLY_A, 0);
-      post_read(ADDR_CRC_POLY_B, 0);
-      check_overlap($sformatf("%s, after the held writes, round %0d", where, round));
+      overlap_read(ADDR_CRC_POLY_A, 0);
+      overlap_read(ADDR_CRC_POLY_B, 0);
+      overlap_check($sformatf("%s, after the held writes, round %0d", where, round));
       if (test_over) return;
     end
 
@@ -970,11 +970,11 @@ module tb;
       int unsigned read;
       logic [11:0] addr;
       addr  = (round % 2) ? ADDR_CRC_POLY_B : ADDR_CRC_POLY_A;
-      write = posted_write_addr.size();
-      read  = posted_read_addr.size();
-      post_write(addr, $urandom(), 4'hF, round / 2, round / 2);
-      post_read(addr, round / 2);
-      check_overlap($sformatf("%s, read and write together, round %0d", where, round));
+      write = overlap_write_addr.size();
+      read  = overlap_read_addr.size();
+      overlap_write(addr, $urandom(), 4'hF, round / 2, round / 2);
+      overlap_read(addr, round / 2);
+      overlap_check($sformatf("%s, read and write together, round %0d", where, round));
       if (test_over) return;
       if ((u_axil.ar_taken[read] != u_axil.aw_taken[write]) || (u_axil.ar_taken[read] != u_axil.w_taken[write])) begin
         dzg_tb_pkg::report_error($sformatf("%s: read and write offered together taken in cycles %0d, %0d and %0d",
@@ -984,20 +984,21 @@ module tb;
 
     // reads around the rise of bvalid, on a polynomial and on ERR_STATUS
     for (shift = -8; shift <= 8; shift++) begin
-      read_around_write(ADDR_CRC_POLY_B, $urandom(), shift, $sformatf("%s, read %0d cycles after the write", where, shift));
+      overlap_read_around(ADDR_CRC_POLY_B, $urandom(), shift,
+                          $sformatf("%s, read %0d cycles after the write", where, shift));
       if (test_over) return;
     end
     shift = -4;
-    bits  = model_err & ERR_BITS;
+    bits  = overlap_err & OVERLAP_ERR_BITS;
     for (int bit_index = 1; bit_index < 12; bit_index++) begin
       if (!bits[bit_index]) continue;
-      read_around_write(ADDR_ERR_STATUS, 32'h1 << bit_index, shift,
-                        $sformatf("%s, ERR_STATUS bit %0d cleared %0d cycles around a read", where, bit_index, shift));
+      overlap_read_around(ADDR_ERR_STATUS, 32'h1 << bit_index, shift,
+                          $sformatf("%s, ERR_STATUS bit %0d cleared %0d cycles around a read", where, bit_index, shift));
       if (test_over) return;
       shift++;
     end
-    for (int offset = -OFFSET_SPAN; offset <= OFFSET_SPAN; offset++) begin
-      if (!poly_offsets.exists(offset) || !err_offsets.exists(offset)) begin
+    for (int offset = -OVERLAP_SPAN; offset <= OVERLAP_SPAN; offset++) begin
+      if (!overlap_poly_offsets.exists(offset) || !overlap_err_offsets.exists(offset)) begin
         dzg_tb_pkg::report_error($sformatf("%s: no read taken %0d cycles from the rise of bvalid on both registers",
                                            where, offset));
       end
@@ -1013,9 +1014,9 @@ module tb;
       u_axil.b_hold          = hold;
       repeat ($urandom_range(1, 12)) begin
         if ($urandom_range(1)) begin
-          post_write(random_addr(), $urandom(), 4'($urandom()), $urandom_range(4), $urandom_range(4));
+          overlap_write(overlap_random_addr(), $urandom(), 4'($urandom()), $urandom_range(4), $urandom_range(4));
         end else begin
-          post_read(random_addr(), $urandom_range(4));
+          overlap_read(overlap_random_addr(), $urandom_range(4));
         end
         repeat ($urandom_range(2)) @(posedge aclk);
       end
@@ -1023,7 +1024,7 @@ module tb;
         repeat ($urandom_range(4, 30)) @(posedge aclk);
         u_axil.b_hold = 1'b0;
       end
-      check_overlap($sformatf("%s, random batch %0d", where, batch));
+      overlap_check($sformatf("%s, random batch %0d", where, batch));
       if (test_over) return;
     end
 
@@ -1037,9 +1038,9 @@ module tb;
       addr = (i == 0) ? ADDR_CRC_POLY_A : (i == 1) ? ADDR_CRC_POLY_B : ADDR_ERR_STATUS;
       u_axil.read(addr, rdata, resp);
       register_checks++;
-      if ((rdata !== model_read(addr)) || (resp !== 2'b00)) begin
+      if ((rdata !== overlap_model_read(addr)) || (resp !== 2'b00)) begin
         dzg_tb_pkg::report_error($sformatf("%s: read of %03h in waiting mode gave %08h response %0d, expected %08h",
-                                           where, addr, rdata, resp, model_read(addr)));
+                                           where, addr, rdata, resp, overlap_model_read(addr)));
       end
     end
     begin
@@ -1051,16 +1052,16 @@ module tb;
       poly_high = 0;
       err_low   = 0;
       err_high  = 0;
-      foreach (poly_offsets[offset]) begin
+      foreach (overlap_poly_offsets[offset]) begin
         if (offset < poly_low) poly_low = offset;
         if (offset > poly_high) poly_high = offset;
       end
-      foreach (err_offsets[offset]) begin
+      foreach (overlap_err_offsets[offset]) begin
         if (offset < err_low) err_low = offset;
         if (offset > err_high) err_high = offset;
       end
       $display("TB overlap: %0d writes, %0d reads, reads from %0d to %0d cycles after bvalid rose on CRC_POLY_B and from %0d to %0d on ERR_STATUS",
-               posted_write_addr.size(), posted_read_addr.size(), poly_low, poly_high, err_low, err_high);
+               overlap_write_addr.size(), overlap_read_addr.size(), poly_low, poly_high, err_low, err_high);
     end
   endtask
 
