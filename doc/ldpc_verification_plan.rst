@@ -122,6 +122,8 @@ Test                    Purpose
                         until the input is refused
 ``regs_access``         Register access types, SLVERR, W1C, clear_counters, under
                         traffic
+``axil_overlap``        Overlapping register writes and reads with held and
+                        random responses, reads around each write taking effect
 ``hard_reset``          Block reset in decoding, an input packet and an output
                         packet, each followed by an access on every port
 ``soft_reset_input``    Soft reset inside an input packet

@@ -462,6 +462,23 @@ def bad_headers(draw):
 # Registers and resets
 # =============================================================================
 
+def axil_overlap(draw):
+    """One job of each error code 1 to 10 after a decoded one, so that
+    ERR_STATUS holds ten bits for the write-one-to-clear cases."""
+    legal = dict(bg=1, z=8, m=5, max_iter=2)
+    return [small_job(draw),
+            header_job(draw, **dict(legal, z=17)),
+            header_job(draw, **dict(legal, m=3)),
+            header_job(draw, **dict(legal, f=22 * 8 - 16)),
+            header_job(draw, **dict(legal, max_iter=0)),
+            header_job(draw, **dict(legal, alpha=17)),
+            header_job(draw, **dict(legal, beta=16)),
+            header_job(draw, bg=2, z=7, f=70 - 16, m=4, max_iter=2, crc_sel=CRC16),
+            header_job(draw, **dict(legal, reserved=1)),
+            job(draw, length_error=-1, **legal),
+            job(draw, length_error=1, **legal)]
+
+
 def regs_access(draw):
     """Two rejected jobs, a long decode for the register traffic, then
     jobs that fail their CRC or do not converge."""
@@ -527,6 +544,7 @@ RECIPES = {
     "packer_edges": packer_edges,
     "bad_headers": bad_headers,
     "alt_stall": alt_stall,
+    "axil_overlap": axil_overlap,
     "regs_access": regs_access,
     "hard_reset": hard_reset,
     "soft_reset_input": soft_reset_input,
@@ -558,6 +576,8 @@ RECIPES = {
 #   S  soft reset: data 1 begins it (phases in mask), data 0 ends it
 #   B  hold the output until the input is refused for addr cycles in a row
 #   E  offer only the first data input packets (FFFFFFFF no limit)
+#   O  overlapping writes and reads on the register port, checked against
+#      a model of CTRL and ERR_STATUS
 # Data may name a value the testbench tallies: @zmax, @jobs_in, @jobs_out,
 # @jobs_err, @jobs_aborted, @iterations, @not_converged, @crc_fails and
 # @err_status.
@@ -662,6 +682,7 @@ def regs_access_commands():
 
 COMMANDS = {
     "alt_stall": lambda: [command("c1", "B", 3000)],
+    "axil_overlap": lambda: [command("post", "O", mask=0)],
     "regs_access": regs_access_commands,
 }
 

@@ -596,6 +596,7 @@ module tb;
       end
       "B":     output_stall_until_backpressure(int'(command.addr), command.where);
       "E":     u_source.packet_budget = int'(value);
+      "O":     axil_overlap(command.where);
       default: dzg_tb_pkg::report_error({command.where, ": unknown operation ", command.op});
     endcase
   endtask
@@ -966,6 +967,333 @@ module tb;
     end else begin
       $display("TB output held %0d cycles until the input was refused for %0d cycles, %0d jobs out, %0d input beats queued",
                cycle - start, refused_cycles, u_scoreboard.job_index, u_source.beats.size());
+    end
+  endtask
+
+  // ===========================================================================
+  // Register port with overlapping requests
+  // ===========================================================================
+
+  // Model of the registers the test touches. A write takes effect in the
+  // cycle its bvalid rises, and a read returns the state of the cycle its
+  // address is taken in, the write counting first when both fall together.
+  // CTRL.soft_reset is the only bit that reads back, and with the block
+  // idle its reset has nothing to act on.
+  localparam logic [31:0] OVERLAP_CTRL_BITS  = 32'h0000_0001;
+  localparam logic [31:0] OVERLAP_ERR_BITS   = 32'h0000_0FFE;
+  localparam longint      OVERLAP_WAIT_LIMIT = 5000;
+  localparam int          OVERLAP_BATCHES    = 80;
+  localparam int          OVERLAP_SPAN       = 2;
+
+  logic [31:0] overlap_ctrl;
+  logic [31:0] overlap_err;
+  logic [11:0] overlap_write_addr[$];
+  logic [31:0] overlap_write_data[$];
+  logic [3:0]  overlap_write_strb[$];
+  logic [11:0] overlap_read_addr[$];
+  int unsigned overlap_writes_checked;
+  int unsigned overlap_reads_checked;
+  int unsigned overlap_ctrl_offsets[int];
+  int unsigned overlap_err_offsets[int];
+
+  function automatic logic [1:0] overlap_resp(input logic [11:0] addr);
+    return (addr[11:2] <= REG_CRC_FAILS[11:2]) ? RESP_OKAY : RESP_SLVERR;
+  endfunction
+
+  // the testbench's own tallies follow W1C and clear_counters as well
+  function automatic void overlap_model_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb);
+    logic [31:0] lanes;
+    lanes = strobe_mask(strb);
+    case (addr[11:2])
+      REG_CTRL[11:2]:       overlap_ctrl = ((overlap_ctrl & ~lanes) | (data & lanes)) & OVERLAP_CTRL_BITS;
+      REG_ERR_STATUS[11:2]: overlap_err  = overlap_err & ~(data & lanes);
+      default: ;
+    endcase
+    if (overlap_resp(addr) == RESP_OKAY) track_write(addr, data, strb);
+  endfunction
+
+  // only ID, CTRL, ERR_STATUS and unmapped offsets are used
+  function automatic logic [31:0] overlap_model_read(input logic [11:0] addr);
+    case (addr[11:2])
+      REG_ID[11:2]:         return ID_VALUE;
+      REG_CTRL[11:2]:       return overlap_ctrl;
+      REG_ERR_STATUS[11:2]: return overlap_err;
+      default:              return '0;
+    endcase
+  endfunction
+
+  function automatic logic [11:0] overlap_random_addr();
+    logic [11:0] word;
+    case ($urandom_range(4))
+      0, 1:    word = REG_CTRL;
+      2:       word = REG_ERR_STATUS;
+      3:       word = REG_ID;
+      default: word = REG_CRC_FAILS + 12'(4 * $urandom_range(1, 1011));
+    endcase
+    return word | 12'($urandom_range(3));
+  endfunction
+
+  // random reserved bits, and soft_reset the opposite of its last value
+  function automatic logic [31:0] overlap_flip(input logic previous);
+    logic [31:0] value;
+    value    = $urandom();
+    value[0] = !previous;
+    return value;
+  endfunction
+
+  task automatic overlap_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                               input int unsigned addr_delay, input int unsigned data_delay);
+    overlap_write_addr.push_back(addr);
+    overlap_write_data.push_back(data);
+    overlap_write_strb.push_back(strb);
+    u_axil.post_write(addr, data, strb, addr_delay, data_delay);
+  endtask
+
+  task automatic overlap_read(input logic [11:0] addr, input int unsigned delay);
+    overlap_read_addr.push_back(addr);
+    u_axil.post_read(addr, delay);
+  endtask
+
+  // Every write is taken only after the previous response and answered
+  // once, and every read matches the model in cycle order.
+  task automatic overlap_check(input string where);
+    bit          complete;
+    int unsigned next_write;
+    u_axil.overlap_wait(OVERLAP_WAIT_LIMIT, complete);
+    if (!complete) begin
+      finish_test($sformatf("%s: %0d of %0d writes and %0d of %0d reads answered within %0d cycles", where,
+                            u_axil.b_seen.size(), u_axil.writes_posted, u_axil.r_seen.size(), u_axil.reads_posted,
+                            OVERLAP_WAIT_LIMIT));
+      return;
+    end
+    repeat (8) @(posedge aclk);
+    if ((u_axil.b_seen.size() != u_axil.writes_posted) || (u_axil.r_seen.size() != u_axil.reads_posted) ||
+        s_axil_bvalid || s_axil_rvalid) begin
+      dzg_tb_pkg::report_error($sformatf("%s: %0d write and %0d read responses for %0d writes and %0d reads", where,
+                                         u_axil.b_seen.size(), u_axil.r_seen.size(), u_axil.writes_posted,
+                                         u_axil.reads_posted));
+    end
+
+    for (int k = overlap_writes_checked; k < overlap_write_addr.size(); k++) begin
+      longint both;
+      both = (u_axil.aw_taken[k] > u_axil.w_taken[k]) ? u_axil.aw_taken[k] : u_axil.w_taken[k];
+      register_checks++;
+      if ((k > 0) && ((u_axil.aw_taken[k] <= u_axil.b_seen[k-1].taken) || (u_axil.w_taken[k] <= u_axil.b_seen[k-1].taken))) begin
+        dzg_tb_pkg::report_error($sformatf("%s: write %0d address taken in cycle %0d, data in cycle %0d, before write %0d's response was taken in cycle %0d",
+                                           where, k, u_axil.aw_taken[k], u_axil.w_taken[k], k - 1, u_axil.b_seen[k-1].taken));
+      end
+      if (u_axil.b_seen[k].first_valid <= both) begin
+        dzg_tb_pkg::report_error($sformatf("%s: write %0d answered in cycle %0d, address and data taken by cycle %0d", where,
+                                           k, u_axil.b_seen[k].first_valid, both));
+      end
+      if (u_axil.b_seen[k].resp !== overlap_resp(overlap_write_addr[k])) begin
+        dzg_tb_pkg::report_error($sformatf("%s: write %0d to %03h answered %0d, expected %0d", where, k,
+                                           overlap_write_addr[k], u_axil.b_seen[k].resp, overlap_resp(overlap_write_addr[k])));
+      end
+    end
+
+    next_write = overlap_writes_checked;
+    for (int j = overlap_reads_checked; j < overlap_read_addr.size(); j++) begin
+      logic [31:0] expected;
+      while ((next_write < overlap_write_addr.size()) && (u_axil.b_seen[next_write].first_valid <= u_axil.ar_taken[j])) begin
+        overlap_model_write(overlap_write_addr[next_write], overlap_write_data[next_write], overlap_write_strb[next_write]);
+        next_write++;
+      end
+      expected = overlap_model_read(overlap_read_addr[j]);
+      register_checks++;
+      if ((u_axil.r_seen[j].data !== expected) || (u_axil.r_seen[j].resp !== overlap_resp(overlap_read_addr[j]))) begin
+        dzg_tb_pkg::report_error($sformatf("%s: read %0d of %03h taken in cycle %0d gave %08h response %0d, expected %08h response %0d after %0d writes",
+                                           where, j, overlap_read_addr[j], u_axil.ar_taken[j], u_axil.r_seen[j].data,
+                                           u_axil.r_seen[j].resp, expected, overlap_resp(overlap_read_addr[j]), next_write));
+      end
+    end
+    while (next_write < overlap_write_addr.size()) begin
+      overlap_model_write(overlap_write_addr[next_write], overlap_write_data[next_write], overlap_write_strb[next_write]);
+      next_write++;
+    end
+    overlap_writes_checked = overlap_write_addr.size();
+    overlap_reads_checked  = overlap_read_addr.size();
+  endtask
+
+  // One write and one read of a register, the read's address taken shift
+  // cycles after the write's address and data (before them when negative).
+  task automatic overlap_read_around(input logic [11:0] addr, input logic [31:0] data, input int shift,
+                                     input string where);
+    int unsigned write;
+    int unsigned read;
+    int          offset;
+    write = overlap_write_addr.size();
+    read  = overlap_read_addr.size();
+    if (shift < 0) begin
+      overlap_write(addr, data, 4'hF, -shift, -shift);
+      overlap_read(addr, 0);
+    end else begin
+      overlap_write(addr, data, 4'hF, 0, 0);
+      overlap_read(addr, shift);
+    end
+    overlap_check(where);
+    if (test_over) return;
+    offset = int'(u_axil.ar_taken[read] - u_axil.b_seen[write].first_valid);
+    if (addr[11:2] == REG_ERR_STATUS[11:2]) overlap_err_offsets[offset]++;
+    else overlap_ctrl_offsets[offset]++;
+  endtask
+
+  task automatic axil_overlap(input string where);
+    int unsigned addr_delays[7] = '{0, 0, 0, 4, 8, 1, 0};
+    int unsigned data_delays[7] = '{0, 4, 8, 0, 0, 0, 1};
+    logic [31:0] bits;
+    int          shift;
+
+    overlap_ctrl           = '0;
+    overlap_err            = u_scoreboard.err_bits;
+    overlap_writes_checked = 0;
+    overlap_reads_checked  = 0;
+    overlap_ctrl_offsets.delete();
+    overlap_err_offsets.delete();
+    if ((overlap_err & OVERLAP_ERR_BITS) == '0) dzg_tb_pkg::report_error({where, ": no ERR_STATUS bit set to clear"});
+    u_axil.overlap_start();
+
+    // values at the start
+    overlap_read(REG_CTRL, 0);
+    overlap_read(REG_ERR_STATUS, 0);
+    overlap_check({where, ", start"});
+
+    // address and data apart, in either order, and together
+    foreach (addr_delays[i]) begin
+      int unsigned write;
+      longint      lead;
+      write = overlap_write_addr.size();
+      overlap_write(REG_CTRL, overlap_flip(overlap_ctrl[0]), 4'hF, addr_delays[i], data_delays[i]);
+      overlap_read(REG_CTRL, addr_delays[i] + data_delays[i] + 6);
+      overlap_check($sformatf("%s, address %0d and data %0d cycles late", where, addr_delays[i], data_delays[i]));
+      if (test_over) return;
+      lead = u_axil.w_taken[write] - u_axil.aw_taken[write];
+      if (((addr_delays[i] < data_delays[i]) && (lead <= 0)) || ((addr_delays[i] > data_delays[i]) && (lead >= 0)) ||
+          ((addr_delays[i] == data_delays[i]) && (lead != 0))) begin
+        dzg_tb_pkg::report_error($sformatf("%s: address %0d and data %0d cycles late taken in cycles %0d and %0d",
+                                           where, addr_delays[i], data_delays[i], u_axil.aw_taken[write],
+                                           u_axil.w_taken[write]));
+      end
+    end
+
+    // writes offered while the first response is held, the second one's
+    // data or address coming only after the release in rounds 1 and 2
+    for (int round = 0; round < 3; round++) begin
+      int unsigned write;
+      write = overlap_write_addr.size();
+      u_axil.b_hold = 1'b1;
+      overlap_write(REG_CTRL, overlap_flip(overlap_ctrl[0]), 4'hF, 0, 0);
+      overlap_write(REG_CTRL, overlap_flip(!overlap_ctrl[0]), 4'hF, (round == 2) ? 30 : 0, (round == 1) ? 30 : 0);
+      overlap_write(REG_CTRL, overlap_flip(overlap_ctrl[0]), 4'hF, 0, 0);
+      overlap_read(REG_CTRL, 8);
+      overlap_read(REG_ERR_STATUS, 0);
+      repeat (24) @(posedge aclk);
+      if ((u_axil.aw_taken.size() != write + 1) || (u_axil.w_taken.size() != write + 1) || !s_axil_bvalid ||
+          (s_axil_awvalid != (round != 2)) || (s_axil_wvalid != (round != 1))) begin
+        dzg_tb_pkg::report_error($sformatf("%s: with the response of write %0d held, %0d addresses and %0d data taken, bvalid %0b, next write offered %0b%0b",
+                                           where, write, u_axil.aw_taken.size() - write, u_axil.w_taken.size() - write,
+                                           s_axil_bvalid, s_axil_awvalid, s_axil_wvalid));
+      end
+      u_axil.b_hold = 1'b0;
+      overlap_read(REG_CTRL, 0);
+      overlap_read(REG_CTRL, 4);
+      overlap_check($sformatf("%s, response held, round %0d", where, round));
+      if (test_over) return;
+      overlap_read(REG_CTRL, 0);
+      overlap_check($sformatf("%s, after the held writes, round %0d", where, round));
+      if (test_over) return;
+    end
+
+    // a read and a write of CTRL in the same cycle
+    for (int round = 0; round < 4; round++) begin
+      int unsigned write;
+      int unsigned read;
+      write = overlap_write_addr.size();
+      read  = overlap_read_addr.size();
+      overlap_write(REG_CTRL, overlap_flip(overlap_ctrl[0]), 4'hF, round / 2, round / 2);
+      overlap_read(REG_CTRL, round / 2);
+      overlap_check($sformatf("%s, read and write together, round %0d", where, round));
+      if (test_over) return;
+      if ((u_axil.ar_taken[read] != u_axil.aw_taken[write]) || (u_axil.ar_taken[read] != u_axil.w_taken[write])) begin
+        dzg_tb_pkg::report_error($sformatf("%s: read and write offered together taken in cycles %0d, %0d and %0d",
+                                           where, u_axil.ar_taken[read], u_axil.aw_taken[write], u_axil.w_taken[write]));
+      end
+    end
+
+    // reads around the rise of bvalid, on CTRL and on ERR_STATUS
+    for (shift = -8; shift <= 8; shift++) begin
+      overlap_read_around(REG_CTRL, overlap_flip(overlap_ctrl[0]), shift,
+                          $sformatf("%s, read %0d cycles after the write", where, shift));
+      if (test_over) return;
+    end
+    shift = -4;
+    bits  = overlap_err & OVERLAP_ERR_BITS;
+    for (int bit_index = 1; bit_index < 12; bit_index++) begin
+      if (!bits[bit_index]) continue;
+      overlap_read_around(REG_ERR_STATUS, 32'h1 << bit_index, shift,
+                          $sformatf("%s, ERR_STATUS bit %0d cleared %0d cycles around a read", where, bit_index, shift));
+      if (test_over) return;
+      shift++;
+    end
+    for (int offset = -OVERLAP_SPAN; offset <= OVERLAP_SPAN; offset++) begin
+      if (!overlap_ctrl_offsets.exists(offset) || !overlap_err_offsets.exists(offset)) begin
+        dzg_tb_pkg::report_error($sformatf("%s: no read taken %0d cycles from the rise of bvalid on both registers",
+                                           where, offset));
+      end
+    end
+
+    // random mixes with random ready on B and R
+    for (int batch = 0; batch < OVERLAP_BATCHES; batch++) begin
+      int unsigned percents[4] = '{100, 60, 30, 10};
+      bit          hold;
+      u_axil.b_ready_percent = percents[$urandom_range(3)];
+      u_axil.r_ready_percent = percents[$urandom_range(3)];
+      hold                   = ($urandom_range(3) == 0);
+      u_axil.b_hold          = hold;
+      repeat ($urandom_range(1, 12)) begin
+        if ($urandom_range(1)) begin
+          overlap_write(overlap_random_addr(), $urandom(), 4'($urandom()), $urandom_range(4), $urandom_range(4));
+        end else begin
+          overlap_read(overlap_random_addr(), $urandom_range(4));
+        end
+        repeat ($urandom_range(2)) @(posedge aclk);
+      end
+      if (hold) begin
+        repeat ($urandom_range(4, 30)) @(posedge aclk);
+        u_axil.b_hold = 1'b0;
+      end
+      overlap_check($sformatf("%s, random batch %0d", where, batch));
+      if (test_over) return;
+    end
+
+    u_axil.b_ready_percent = 100;
+    u_axil.r_ready_percent = 100;
+    u_axil.overlap_stop();
+
+    // waiting mode again, leaving soft reset
+    check_read(REG_CTRL, overlap_ctrl, '1, RESP_OKAY, 1'b0, {where, ", CTRL in waiting mode"});
+    check_read(REG_ERR_STATUS, overlap_err, '1, RESP_OKAY, 1'b0, {where, ", ERR_STATUS in waiting mode"});
+    check_write(REG_CTRL, 32'h0, 4'hF, RESP_OKAY, where);
+    check_read(REG_CTRL, 32'h0, '1, RESP_OKAY, 1'b0, {where, ", CTRL after the release"});
+    begin
+      int ctrl_low;
+      int ctrl_high;
+      int err_low;
+      int err_high;
+      ctrl_low  = 0;
+      ctrl_high = 0;
+      err_low   = 0;
+      err_high  = 0;
+      foreach (overlap_ctrl_offsets[offset]) begin
+        if (offset < ctrl_low) ctrl_low = offset;
+        if (offset > ctrl_high) ctrl_high = offset;
+      end
+      foreach (overlap_err_offsets[offset]) begin
+        if (offset < err_low) err_low = offset;
+        if (offset > err_high) err_high = offset;
+      end
+      $display("TB overlap: %0d writes, %0d reads, reads from %0d to %0d cycles after bvalid rose on CTRL and from %0d to %0d on ERR_STATUS",
+               overlap_write_addr.size(), overlap_read_addr.size(), ctrl_low, ctrl_high, err_low, err_high);
     end
   endtask
 
