@@ -754,6 +754,25 @@ module tb;
   int unsigned overlap_poly_offsets[int];
   int unsigned overlap_err_offsets[int];
 
+  // A write channel's ready stays low from its transfer through the cycle
+  // its response is taken.
+  bit overlap_aw_held;
+  bit overlap_w_held;
+
+  always @(posedge aclk) begin
+    if (u_axil.overlap_on && ((overlap_aw_held && s_axil_awready) || (overlap_w_held && s_axil_wready))) begin
+      dzg_tb_pkg::report_error($sformatf("overlap: write ready high in cycle %0d before the response was taken, awready %0b wready %0b",
+                                         u_axil.clock_count, s_axil_awready, s_axil_wready));
+    end
+    if (!aresetn || (s_axil_bvalid && s_axil_bready)) begin
+      overlap_aw_held <= 1'b0;
+      overlap_w_held  <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) overlap_aw_held <= 1'b1;
+      if (s_axil_wvalid && s_axil_wready) overlap_w_held <= 1'b1;
+    end
+  end
+
   function automatic logic [31:0] overlap_lanes(input logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
