@@ -467,16 +467,16 @@ def axil_overlap(draw):
     ERR_STATUS holds ten bits for the write-one-to-clear cases."""
     legal = dict(bg=1, z=8, m=5, max_iter=2)
     return [small_job(draw),
-            header_job(draw, **dict(legal, z=17)),
-            header_job(draw, **dict(legal, m=3)),
-            header_job(draw, **dict(legal, f=22 * 8 - 16)),
-            header_job(draw, **dict(legal, max_iter=0)),
-            header_job(draw, **dict(legal, alpha=17)),
-            header_job(draw, **dict(legal, beta=16)),
-            header_job(draw, bg=2, z=7, f=70 - 16, m=4, max_iter=2, crc_sel=CRC16),
-            header_job(draw, **dict(legal, reserved=1)),
-            job(draw, length_error=-1, **legal),
-            job(draw, length_error=1, **legal)]
+            header_job(draw, **dict(legal, z=17)),                              # 1
+            header_job(draw, **dict(legal, m=3)),                               # 2
+            header_job(draw, **dict(legal, f=22 * 8 - 16)),                     # 3
+            header_job(draw, **dict(legal, max_iter=0)),                        # 4
+            header_job(draw, **dict(legal, alpha=17)),                          # 5
+            header_job(draw, **dict(legal, beta=16)),                           # 6
+            header_job(draw, bg=2, z=7, f=70 - 16, m=4, max_iter=2, crc_sel=CRC16),  # 7
+            header_job(draw, **dict(legal, reserved=1)),                        # 8
+            job(draw, length_error=-1, **legal),                                # 9
+            job(draw, length_error=1, **legal)]                                 # 10
 
 
 def regs_access(draw):

@@ -394,14 +394,15 @@ def axil_overlap(rng):
     tag = Tags(rng)
     f1, f2 = lte.qpp_coeffs(64)
     jobs = [make_job(rng, tag(), 64, max_iter=1),
-            raw_job(rng, tag(), 44, 0, f1, f2),
-            raw_job(rng, tag(), 64, 64, f1, f2),
-            raw_job(rng, tag(), 64, 0, f1 + 1, f2),
-            raw_job(rng, tag(), 64, 0, f1, f2 + 1),
-            raw_job(rng, tag(), 64, 0, f1, f2, max_iter=0),
-            raw_job(rng, tag(), 64, 0, f1, f2, crc_sel=3),
-            raw_job(rng, tag(), 64, 0, f1, f2, stop_mode=STOP_CRC),
-            raw_job(rng, tag(), 64, 0, f1, f2, reserved=1)]
+            raw_job(rng, tag(), 44, 0, f1, f2),                       # 1
+            raw_job(rng, tag(), 64, 64, f1, f2),                      # 2
+            raw_job(rng, tag(), 64, 0, f1 + 1, f2),                   # 3
+            raw_job(rng, tag(), 64, 0, f1, f2 + 1),                   # 4
+            raw_job(rng, tag(), 64, 0, f1, f2, max_iter=0),           # 5
+            raw_job(rng, tag(), 64, 0, f1, f2, crc_sel=3),            # 6
+            raw_job(rng, tag(), 64, 0, f1, f2, stop_mode=STOP_CRC),   # 7
+            raw_job(rng, tag(), 64, 0, f1, f2, reserved=1)]           # 8
+    # 9 and 10
     for delta in (-2, 3):
         job = make_job(rng, tag(), 64, max_iter=1)
         job.length_error = delta
