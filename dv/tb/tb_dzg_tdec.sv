@@ -920,9 +920,9 @@ module tb;
     logic [31:0] bits;
     int          shift;
 
-    overlap_poly_a   = POLY_A_RESET;
-    overlap_poly_b   = POLY_B_RESET;
-    overlap_err      = u_scoreboard.err_bits;
+    overlap_poly_a         = POLY_A_RESET;
+    overlap_poly_b         = POLY_B_RESET;
+    overlap_err            = u_scoreboard.err_bits;
     overlap_writes_checked = 0;
     overlap_reads_checked  = 0;
     overlap_poly_offsets.delete();
