@@ -48,10 +48,11 @@ The following table lists the units in build order. Every unit is prefixed
 Unit        Function
 ==========  ==================================================================
 ingress     Header checks, descriptor queue, LLR saturation, fillers forced to
-            +31, punctured columns written as zero, packing of the dense
-            stream into Z-lane column words, one written per cycle
+            +31, packing of the dense stream into Z-lane column words, one
+            written per cycle from column 2 on
 appmem      Two APP banks of 68 columns, each on 1R1W register files, with the
-            port multiplexing between ingress, ctrl, cnu and egress
+            port multiplexing between ingress, ctrl, cnu and egress, and the
+            two punctured columns of each bank read as zero until written
 graph       Generated constant table of both base graphs, edges of each layer
             in the searched schedule order, and the shift P = V mod Z by a
             pipelined conditional-subtract chain
@@ -249,6 +250,19 @@ next values.
 The update side needs per lane only min1, min2, the index and the product of
 the signs, because the sign of each V2C comes back from the FIFO. Its queue of
 three such records is the reason for the in-flight layer limit of section 3.3.
+
+The punctured columns 0 and 1 are not loaded. appmem keeps one flag per bank
+for each of them, set by every ingress write to the bank and cleared by the
+first cnu write of that column. A ctrl read of a flagged column returns zero in
+every lane, which is what a loaded zero column would hold in any rotation.
+The flag is sampled with the bank when the macros are read, into one pair of
+bank-select flops per group of eight macros, and a cleared select gives the
+zero. The read data thus passes the same flop-driven AND-OR select as without
+the flags. No write cycle is spent on the punctured columns, so the input
+takes one beat per cycle also at Z = 16, where every beat after the header
+fills exactly one column. ctrl issues the first read of the new job's bank
+only after its last column is written, and cnu writes both columns in layer 0
+of the first iteration, before egress reads the bank.
 
 5. Job flow and reset
 =====================
