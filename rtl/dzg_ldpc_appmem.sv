@@ -17,9 +17,9 @@ module dzg_ldpc_appmem
     input  logic              ctrl_appmem_early_bank,
     input  logic [ COL_W-1:0] ctrl_appmem_early_col,
     input  logic              ctrl_appmem_rd_valid,
-    input  logic              ctrl_appmem_rd_bank,
-    // column of the issue, compared in the checker only
+    // bank and column of the issue, compared in the checker only
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              ctrl_appmem_rd_bank,
     input  logic [ COL_W-1:0] ctrl_appmem_rd_col,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [WORD_W-1:0] appmem_shift_rd_data,
@@ -40,6 +40,7 @@ module dzg_ldpc_appmem
   localparam int GroupTiles = 8;
   localparam int GroupW = GroupTiles * TileWidth;
   localparam int Groups = (WORD_W + GroupW - 1) / GroupW;
+  localparam int Punctured = 2;
 
   // ===========================================================================
   // Write port per bank
@@ -65,6 +66,30 @@ module dzg_ldpc_appmem
       bank_wr_en[b]     = ingress_wr_hit[b] || cnu_wr_hit[b];
       bank_wr_col[b]    = cnu_wr_hit[b] ? cnu_appmem_wr_col : ingress_appmem_wr_col;
       bank_wr_data[b]   = cnu_wr_hit[b] ? cnu_appmem_wr_data : ingress_appmem_wr_data;
+    end
+  end
+
+  // ===========================================================================
+  // Punctured columns
+  // ===========================================================================
+
+  // Columns 0 and 1 are not loaded. Each reads as zero from the first load
+  // write of its bank until cnu writes it.
+  logic [Banks-1:0][Punctured-1:0] punctured_zero_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      punctured_zero_q <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        for (int c = 0; c < Punctured; c++) begin
+          if (ingress_wr_hit[b]) begin
+            punctured_zero_q[b][c] <= 1'b1;
+          end else if (cnu_wr_hit[b] && (cnu_appmem_wr_col == COL_W'(c))) begin
+            punctured_zero_q[b][c] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -96,6 +121,36 @@ module dzg_ldpc_appmem
       ctrl_rd_col_q  <= ctrl_appmem_early_col;
     end
 
+    // Bank selects of the read data, taken with the read and held until the
+    // next one like the macro output. Both are low for a column that reads as
+    // zero, so the flags add no gate to the data path.
+    (* keep *)logic [Banks-1:0] ctrl_sel_q;
+    logic             ctrl_rd_zero;
+
+    assign ctrl_rd_zero = (int'(ctrl_rd_col_q) < Punctured)
+                        && punctured_zero_q[ctrl_rd_bank_q][ctrl_rd_col_q[0]];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctrl_sel_q <= Banks'(1);
+      end else if (ctrl_appmem_rd_valid) begin
+        for (int b = 0; b < Banks; b++) begin
+          ctrl_sel_q[b] <= (ctrl_rd_bank_q == 1'(b)) && !ctrl_rd_zero;
+        end
+      end
+    end
+
+    logic [Width-1:0] shift_word;
+
+    always_comb begin
+      shift_word = '0;
+      for (int b = 0; b < Banks; b++) begin
+        shift_word |= bank_rd_data[b][Low+:Width] & {Width{ctrl_sel_q[b]}};
+      end
+    end
+
+    assign appmem_shift_rd_data[Low+:Width] = shift_word;
+
     for (genvar b = 0; b < Banks; b++) begin : g_bank
       logic             ctrl_rd_hit;
       logic             rd_en;
@@ -124,18 +179,13 @@ module dzg_ldpc_appmem
   // Read data
   // ===========================================================================
 
-  // Each reader's bank is kept until its next read, like the macro output
-  logic ctrl_bank_q;
+  // The egress bank is kept until its next read, like the macro output
   logic egress_bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_bank_q   <= 1'b0;
       egress_bank_q <= 1'b0;
     end else begin
-      if (ctrl_appmem_rd_valid) begin
-        ctrl_bank_q <= ctrl_appmem_rd_bank;
-      end
       if (egress_appmem_rd_valid) begin
         egress_bank_q <= egress_appmem_rd_bank;
       end
@@ -147,8 +197,7 @@ module dzg_ldpc_appmem
   logic [Z_MAX-1:0][APP_W-1:0] egress_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign appmem_shift_rd_data = bank_rd_data[ctrl_bank_q];
-  assign egress_word          = bank_rd_data[egress_bank_q];
+  assign egress_word = bank_rd_data[egress_bank_q];
 
   always_comb begin
     for (int i = 0; i < Z_MAX; i++) begin

@@ -292,14 +292,12 @@ module dzg_ldpc_ingress
   logic         [  OFFSET_W-1:0] offset_q;
   logic         [     COL_W-1:0] col_q;
   logic                          sel_q;
-  logic                          col1_owed_q;
   logic         [DESC_PTR_W-1:0] desc_wr_ptr_q;
 
   logic                          hdr_seen;
   logic                          hdr_start;
   logic                          hdr_reject;
   logic                          skip_beat;
-  logic                          zero_col1;
   logic         [    ROOM_W-1:0] beat_room;
   logic         [       Z_W-1:0] col_room;
   logic         [    ROOM_W-1:0] spill;
@@ -318,10 +316,6 @@ module dzg_ldpc_ingress
   assign hdr_reject = hdr_seen && !hdr_start;
   assign skip_beat  = (parse_state_q == PARSE_SKIP) && head_valid;
 
-  // Column 0 is written in the header cycle and column 1 in the first cycle
-  // of the load. A slice that would complete a column waits for it.
-  assign zero_col1  = (parse_state_q == PARSE_LOAD) && col1_owed_q;
-
   // One slice per cycle places the rest of the head beat from offset_q on
   // into the current column from lane_q on, and what is left into the next
   // column. Below Z = 16 the next column can fill as well, in which case the
@@ -333,7 +327,7 @@ module dzg_ldpc_ingress
   assign spill      = beat_room - col_room[ROOM_W-1:0];
   assign next_full  = col_full && !col_final && (Z_W'(spill) >= z_q);
   assign beat_done  = !next_full;
-  assign slice_go   = (parse_state_q == PARSE_LOAD) && head_valid && !(col1_owed_q && col_full);
+  assign slice_go   = (parse_state_q == PARSE_LOAD) && head_valid;
 
   // The expected last beat is the one that completes the last column
   assign end_good   = slice_go && col_final && head.last;
@@ -357,11 +351,10 @@ module dzg_ldpc_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_q      <= '0;
-      offset_q    <= '0;
-      col_q       <= '0;
-      sel_q       <= 1'b0;
-      col1_owed_q <= 1'b0;
+      lane_q   <= '0;
+      offset_q <= '0;
+      col_q    <= '0;
+      sel_q    <= 1'b0;
     end else begin
       if (hdr_start) begin
         lane_q   <= '0;
@@ -379,9 +372,6 @@ module dzg_ldpc_ingress
       end
 
       if (slice_go && col_full) sel_q <= !sel_q;
-
-      if (hdr_start) col1_owed_q <= 1'b1;
-      else if (zero_col1) col1_owed_q <= 1'b0;
     end
   end
 
@@ -433,7 +423,6 @@ module dzg_ldpc_ingress
   logic [            ROOM_W-1:0] slice_next_count_s1;
   logic                          stage_sel_s1;
   logic                          col_valid_s1;
-  logic                          col_zero_s1;
   logic                          col_bank_s1;
   logic [             COL_W-1:0] col_index_s1;
   logic                          job_start_s1;
@@ -441,7 +430,8 @@ module dzg_ldpc_ingress
   logic                          job_commit_s1;
   logic                          col_write;
 
-  assign col_write = hdr_start || zero_col1 || (slice_go && col_full && !end_long);
+  // The punctured columns 0 and 1 read as zero in appmem and are not written
+  assign col_write = slice_go && col_full && !end_long;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,9 +465,8 @@ module dzg_ldpc_ingress
 
   always_ff @(posedge clk) begin
     if (col_write) begin
-      col_zero_s1  <= hdr_start || zero_col1;
-      col_bank_s1  <= hdr_start ? alloc_bank_q : job_bank_q;
-      col_index_s1 <= hdr_start ? COL_W'(0) : (zero_col1 ? COL_W'(1) : col_q);
+      col_bank_s1  <= job_bank_q;
+      col_index_s1 <= col_q;
     end
     if (hdr_start) begin
       job_z_s1 <= head_hdr.z[Z_W-1:0];
@@ -500,7 +489,6 @@ module dzg_ldpc_ingress
       .slice_next_count_s1    (slice_next_count_s1),
       .stage_sel_s1           (stage_sel_s1),
       .col_valid_s1           (col_valid_s1),
-      .col_zero_s1            (col_zero_s1),
       .col_bank_s1            (col_bank_s1),
       .col_index_s1           (col_index_s1),
       .job_start_s1           (job_start_s1),

@@ -20,7 +20,6 @@ module dzg_ldpc_ingress_pack
     input logic                          stage_sel_s1,
 
     input logic             col_valid_s1,
-    input logic             col_zero_s1,
     input logic             col_bank_s1,
     input logic [COL_W-1:0] col_index_s1,
 
@@ -99,7 +98,6 @@ module dzg_ldpc_ingress_pack
   logic [ROT_LANES-1:0][CH_W-1:0] stage_a_llrs_s2;
   logic [ROT_LANES-1:0][CH_W-1:0] stage_b_llrs_s2;
   logic                           col_valid_s2;
-  logic                           col_zero_s2;
   logic                           col_bank_s2;
   logic [    COL_W-1:0]           col_index_s2;
   logic                           col_sel_s2;
@@ -130,7 +128,6 @@ module dzg_ldpc_ingress_pack
       stage_b_llrs_s2 <= stage_sel_s1 ? cur_rot : next_rot;
     end
     if (col_valid_s1) begin
-      col_zero_s2  <= col_zero_s1;
       col_bank_s2  <= col_bank_s1;
       col_index_s2 <= col_index_s1;
       col_sel_s2   <= stage_sel_s1;
@@ -148,7 +145,6 @@ module dzg_ldpc_ingress_pack
   logic [Z_MAX-1:0][CH_W-1:0] stage_b_q;
   logic [Z_MAX-1:0]           lane_on_q;
   logic                       col_valid_s3;
-  logic                       col_zero_s3;
   logic                       col_bank_s3;
   logic [COL_W-1:0]           col_index_s3;
   logic                       col_sel_s3;
@@ -187,7 +183,6 @@ module dzg_ldpc_ingress_pack
 
   always_ff @(posedge clk) begin
     if (col_valid_s2) begin
-      col_zero_s3  <= col_zero_s2;
       col_bank_s3  <= col_bank_s2;
       col_index_s3 <= col_index_s2;
       col_sel_s3   <= col_sel_s2;
@@ -215,7 +210,7 @@ module dzg_ldpc_ingress_pack
       for (int lane = 0; lane < Z_MAX; lane++) begin
         logic [CH_W-1:0] value;
         value = col_sel_s3 ? stage_b_q[lane] : stage_a_q[lane];
-        if (col_zero_s3 || !lane_on_q[lane]) begin
+        if (!lane_on_q[lane]) begin
           ingress_appmem_wr_data[lane*APP_W+:APP_W] <= '0;
         end else begin
           ingress_appmem_wr_data[lane*APP_W+:APP_W] <= {{(APP_W - CH_W) {value[CH_W-1]}}, value};

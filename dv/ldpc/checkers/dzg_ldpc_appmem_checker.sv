@@ -117,8 +117,11 @@ module dzg_ldpc_appmem_checker
   // Read data against a shadow copy
   // ===========================================================================
 
+  // A load write to a bank makes its punctured columns 0 and 1 read as zero
+  // until cnu writes them
   logic [WORD_W-1:0] shadow      [2][APP_DEPTH];
   logic              shadow_set  [2][APP_DEPTH];
+  logic              zero_owed_q [2][2];
   logic              shift_check_q;
   logic [WORD_W-1:0] shift_expect_q;
   logic              egress_check_q;
@@ -130,6 +133,8 @@ module dzg_ldpc_appmem_checker
       for (int c = 0; c < APP_DEPTH; c++) begin
         shadow_set[b][c] = 1'b0;
       end
+      zero_owed_q[b][0] = 1'b0;
+      zero_owed_q[b][1] = 1'b0;
     end
   end
 
@@ -144,6 +149,13 @@ module dzg_ldpc_appmem_checker
       egress_check_q  <= shadow_set[egress_appmem_rd_bank][egress_appmem_rd_col];
       egress_expect_q <= shadow[egress_appmem_rd_bank][egress_appmem_rd_col];
     end
+    if (ingress_appmem_wr_valid) begin
+      for (int c = 0; c < 2; c++) begin
+        shadow[ingress_appmem_wr_bank][c]      <= '0;
+        shadow_set[ingress_appmem_wr_bank][c]  <= 1'b1;
+        zero_owed_q[ingress_appmem_wr_bank][c] <= 1'b1;
+      end
+    end
     if (ingress_appmem_wr_valid && int'(ingress_appmem_wr_col) < APP_DEPTH) begin
       shadow[ingress_appmem_wr_bank][ingress_appmem_wr_col]     <= ingress_appmem_wr_data;
       shadow_set[ingress_appmem_wr_bank][ingress_appmem_wr_col] <= 1'b1;
@@ -151,6 +163,9 @@ module dzg_ldpc_appmem_checker
     if (cnu_appmem_wr_valid && int'(cnu_appmem_wr_col) < APP_DEPTH) begin
       shadow[cnu_appmem_wr_bank][cnu_appmem_wr_col]     <= cnu_appmem_wr_data;
       shadow_set[cnu_appmem_wr_bank][cnu_appmem_wr_col] <= 1'b1;
+    end
+    if (cnu_appmem_wr_valid && int'(cnu_appmem_wr_col) < 2) begin
+      zero_owed_q[cnu_appmem_wr_bank][cnu_appmem_wr_col[0]] <= 1'b0;
     end
   end
 
@@ -164,6 +179,14 @@ module dzg_ldpc_appmem_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       shift_check_q |-> appmem_shift_rd_data == shift_expect_q)
   else $error("appmem: ctrl read data differs from the word last written");
+
+  // egress reads the sign bits from the macros alone
+  a_egress_punctured_written :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      egress_appmem_rd_valid && (int'(egress_appmem_rd_col) < 2)
+      |-> !zero_owed_q[egress_appmem_rd_bank][egress_appmem_rd_col[0]])
+  else $error("appmem: egress reads punctured column %0d of bank %0d before cnu wrote it",
+              egress_appmem_rd_col, egress_appmem_rd_bank);
 
   a_egress_data :
   assert property (@(posedge clk) disable iff (!checks_on)

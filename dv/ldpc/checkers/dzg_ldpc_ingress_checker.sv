@@ -115,8 +115,9 @@ module dzg_ldpc_ingress_checker
   // ===========================================================================
 
   // Between two descriptor commits the writes belong to one job. A good job
-  // must have written columns 0 to kb + M - 1 of its bank exactly once, in a
-  // bank that egress has given back, with the banks taken in turn.
+  // must have written columns 2 to kb + M - 1 of its bank exactly once, in a
+  // bank that egress has given back, with the banks taken in turn. The
+  // punctured columns 0 and 1 are never written.
   logic       [ COLS-1:0] seen_q;
   logic                   seen_any_q;
   logic                   seen_bank_q;
@@ -136,7 +137,8 @@ module dzg_ldpc_ingress_checker
   assign seen_now = seen_q | write_bit;
   assign commit_desc = desc_q[commit_ptr_q];
   assign commit_good = pack_commit && (commit_desc.err == ERR_NONE);
-  assign expected = (COLS'(1) << ((commit_desc.bg ? KB_BG2 : KB_BG1) + int'(commit_desc.m))) - 1'b1;
+  assign expected = ((COLS'(1) << ((commit_desc.bg ? KB_BG2 : KB_BG1) + int'(commit_desc.m))) - 1'b1)
+                  & ~COLS'(3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,7 +173,7 @@ module dzg_ldpc_ingress_checker
   a_write_col_range :
   assert property (@(posedge clk) disable iff (!checks_on) ingress_appmem_wr_valid |-> !$isunknown(
       {ingress_appmem_wr_bank, ingress_appmem_wr_col}
-  ) && (int'(ingress_appmem_wr_col) < COLS));
+  ) && (int'(ingress_appmem_wr_col) >= 2) && (int'(ingress_appmem_wr_col) < COLS));
 
   a_write_once :
   assert property (@(posedge clk) disable iff (!checks_on)
