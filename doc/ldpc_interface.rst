@@ -418,16 +418,34 @@ The following rules settle requests that meet on one resource.
 7.4 Reset
 ---------
 
-While ``aresetn`` is low, and for two cycles after it rises, every port is in
-reset: ``s_axis_tready``, ``m_axis_tvalid``, ``s_axil_awready``,
-``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid``
-are low, and no transfer is accepted. Every register takes its reset value and
-every job in the block is lost.
+While ``aresetn`` is low every port is in reset: ``s_axis_tready``,
+``m_axis_tvalid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``s_axil_bvalid`` and ``s_axil_rvalid`` are low, and no transfer is accepted.
+Every register takes its reset value and every job in the block is lost.
 
 Writing 1 to CTRL.soft_reset holds the decoder in reset until 0 is written.
 The registers keep their contents and the register port works normally.
-During soft reset and for two cycles after it ends ``s_axis_tready`` is low.
-Jobs whose output has not started are dropped and counted in JOBS_ABORTED.
+During soft reset ``s_axis_tready`` is low. Jobs whose output has not started
+are dropped and counted in JOBS_ABORTED.
+
+The release of ``aresetn`` is synchronized to ``aclk``, and the decoder's own
+reset, which the soft reset also drives, is synchronized again behind it, so
+the register port leaves reset before the input port. The following table
+gives the first rising edge of ``aclk`` at which each port can take a
+transfer. After a block reset, edge 0 is the first rising edge that samples
+``aresetn`` high. After a soft reset, edge 0 is the edge that takes the CTRL
+write of 0 to soft_reset, that is the later of its address and data transfers.
+The ready signals are low at every earlier edge and high at the given edge, so
+a transfer presented before that edge is taken at it.
+
+==================  ===========  ==========
+Ready signal        Block reset  Soft reset
+==================  ===========  ==========
+``s_axil_awready``  Edge 3       Not reset
+``s_axil_wready``   Edge 3       Not reset
+``s_axil_arready``  Edge 3       Not reset
+``s_axis_tready``   Edge 6       Edge 6
+==================  ===========  ==========
 
 A soft reset keeps both streams framed, because their neighbours are not
 reset with the block.

@@ -836,6 +836,41 @@ module tb;
     end
   endfunction
 
+  // First edge at which each port takes a transfer, counted from the first
+  // edge that samples aresetn high, or from the edge that takes the last of
+  // the address and data of the soft reset release. Every port must be ready
+  // at that edge and at none before it.
+  localparam int REG_FIRST_EDGE = 3;
+  localparam int INPUT_FIRST_EDGE = 6;
+
+  task automatic check_first_transfers(input bit register_port, input string what, input string where);
+    bit register_ready;
+    bit register_taken;
+    for (int edge_index = 1; edge_index <= INPUT_FIRST_EDGE; edge_index++) begin
+      @(negedge aclk);
+      register_ready = s_axil_awready || s_axil_wready || s_axil_arready;
+      register_taken = s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready
+                       && s_axil_arvalid && s_axil_arready;
+      if (register_port && (edge_index < REG_FIRST_EDGE) && register_ready) begin
+        dzg_tb_pkg::report_error($sformatf("%s: register port ready for edge %0d after the %s",
+                                           where, edge_index, what));
+      end
+      if (register_port && (edge_index == REG_FIRST_EDGE) && !register_taken) begin
+        dzg_tb_pkg::report_error($sformatf("%s: register port did not take its first transfers at edge %0d after the %s",
+                                           where, edge_index, what));
+      end
+      if ((edge_index < INPUT_FIRST_EDGE) && s_axis_tready) begin
+        dzg_tb_pkg::report_error($sformatf("%s: s_axis_tready high for edge %0d after the %s",
+                                           where, edge_index, what));
+      end
+      if ((edge_index == INPUT_FIRST_EDGE) && !(s_axis_tvalid && s_axis_tready)) begin
+        dzg_tb_pkg::report_error($sformatf("%s: input beat not taken at edge %0d after the %s",
+                                           where, edge_index, what));
+      end
+    end
+    $display("TB %s at cycle %0d: first transfers checked", what, cycle);
+  endtask
+
   task automatic check_first_answers(input logic [1:0] bresp, input logic [31:0] rdata, input logic [1:0] rresp,
                                      input string what, input string where);
     register_checks += 2;
@@ -871,6 +906,7 @@ module tb;
         @(negedge aclk);
         check_first_cycle(1'b1, "hard reset", where);
       end
+      check_first_transfers(1'b1, "hard reset", where);
     join
     release_ports();
     check_first_answers(bresp, rdata, rresp, "hard reset", where);
@@ -899,8 +935,7 @@ module tb;
   endtask
 
   // The read is issued in the cycle after the release write is taken, and
-  // the next write follows the release's response. The input stays refused
-  // for the two cycles after the write is taken.
+  // the next write follows the release's response.
   task automatic soft_reset_end(input string where);
     logic [31:0] rdata;
     logic [1:0]  rresp;
@@ -929,12 +964,7 @@ module tb;
         end
         fork
           u_axil.read(REG_ID, rdata, rresp);
-          begin
-            repeat (2) begin
-              @(negedge aclk);
-              if (s_axis_tready) dzg_tb_pkg::report_error({where, ": s_axis_tready high within two cycles of the soft reset release"});
-            end
-          end
+          check_first_transfers(1'b0, "soft reset", where);
           begin
             @(negedge aclk);
             check_first_cycle(1'b0, "soft reset", where);
