@@ -125,7 +125,8 @@ Test                    Purpose
 ``axil_overlap``        Overlapping register writes and reads with held and
                         random responses, reads around each write taking effect
 ``hard_reset``          Block reset in decoding, an input packet and an output
-                        packet, each followed by an access on every port
+                        packet, each followed by an access on every port, taken
+                        at the first edge the reset rule allows
 ``soft_reset_input``    Soft reset inside an input packet
 ``soft_reset_output``   Soft reset inside an output packet
 ``soft_reset_decode``   Soft reset while decoding
@@ -145,11 +146,9 @@ cycle. A header that waits for a bank is therefore not counted against the
 rate. With +LOAD_GROUP=2 the source offers the jobs two at a time, each pair
 once every earlier job has sent its status beat. The rate is printed per job
 with its graph and Z, and the lowest per graph. In ``make ldpc-test-top``,
-``input_rate_sizes`` reads 1000.0 per mille at every size from 18 to 384 on
+``input_rate_sizes`` reads 1000.0 per mille at every size from 16 to 384 on
 both graphs, apart from the first job, whose header waits two cycles for
-the input port to leave reset (996.5). At Z = 16 the second job of each pair is
-refused one beat, 961.5 per mille on base graph 1 and 928.6 on base graph 2,
-so the test is a known issue.
+the input port to leave reset (996.5).
 
 2.3 In-flight limits
 --------------------
@@ -238,11 +237,13 @@ properties of each checker.
 Checker         Properties
 ==============  ==============================================================
 ingress         Stream rules, no accept in reset or for two cycles after it,
-                descriptor queue bounds, every column of a job written once
-                before its descriptor, loads only into free banks
+                descriptor queue bounds, every column of a job but the two
+                punctured ones written once before its descriptor, loads only
+                into free banks
 appmem          At most one reader and one writer per bank and cycle, no read
                 of a row written in the same cycle, read data against a shadow
-                copy of both banks
+                copy of both banks whose punctured columns read as zero until
+                cnu writes them, no egress read of such a column
 graph           Shift below Z and equal to V mod Z, degrees, fixed latency
 ctrl            No issue of a column with a pending write, scoreboards empty at
                 job start, each edge issued and written or dropped once per
