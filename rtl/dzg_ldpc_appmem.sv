@@ -16,9 +16,9 @@ module dzg_ldpc_appmem
     input  logic              ctrl_appmem_early_valid,
     input  logic              ctrl_appmem_early_bank,
     input  logic [ COL_W-1:0] ctrl_appmem_early_col,
-    input  logic              ctrl_appmem_rd_valid,
-    // bank and column of the issue, compared in the checker only
+    // the issue, compared in the checker only
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              ctrl_appmem_rd_valid,
     input  logic              ctrl_appmem_rd_bank,
     input  logic [ COL_W-1:0] ctrl_appmem_rd_col,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -121,9 +121,10 @@ module dzg_ldpc_appmem
       ctrl_rd_col_q  <= ctrl_appmem_early_col;
     end
 
-    // Bank selects of the read data, taken with the read and held until the
-    // next one like the macro output. Both are low for a column that reads as
-    // zero, so the flags add no gate to the data path.
+    // Bank selects of the read data, taken with every macro read and held
+    // until the next one like the macro output. Both are low for a column that
+    // reads as zero, so the flags add no gate to the data path. The issue
+    // strobe of ctrl is late in its cycle and is not used here.
     (* keep *)logic [Banks-1:0] ctrl_sel_q;
     logic             ctrl_rd_zero;
 
@@ -133,7 +134,7 @@ module dzg_ldpc_appmem
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ctrl_sel_q <= Banks'(1);
-      end else if (ctrl_appmem_rd_valid) begin
+      end else if (ctrl_rd_valid_q) begin
         for (int b = 0; b < Banks; b++) begin
           ctrl_sel_q[b] <= (ctrl_rd_bank_q == 1'(b)) && !ctrl_rd_zero;
         end
