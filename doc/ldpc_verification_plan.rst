@@ -147,8 +147,9 @@ rate. With +LOAD_GROUP=2 the source offers the jobs two at a time, each pair
 once every earlier job has sent its status beat. The rate is printed per job
 with its graph and Z, and the lowest per graph. In ``make ldpc-test-top``,
 ``input_rate_sizes`` reads 1000.0 per mille at every size from 16 to 384 on
-both graphs, apart from the first job, whose header waits two cycles for
-the input port to leave reset (996.5).
+both graphs. The cycles after the block reset before the edge at which the
+input port can first take a beat (interface specification, section 7.4) are
+not counted.
 
 2.3 In-flight limits
 --------------------

@@ -16,6 +16,13 @@ module tb;
   localparam int DRAIN_CYCLES = 200;
   localparam int ERROR_LIMIT  = 20;
 
+  // First edge at which each port takes a transfer, counted from the first
+  // edge that samples aresetn high, or from the edge that takes the last of
+  // the address and data of the soft reset release. Every port must be ready
+  // at that edge and at none before it.
+  localparam int REG_FIRST_EDGE   = 3;
+  localparam int INPUT_FIRST_EDGE = 6;
+
   logic aclk;
   // verilator lint_off SYNCASYNCNET
   logic aresetn;
@@ -708,12 +715,21 @@ module tb;
     end
   end
 
+  // The edges before the input port may first take a beat after the block
+  // reset are not charged to the rate
+  int unsigned reset_edges;
+
+  always @(posedge aclk) begin
+    if (!aresetn) reset_edges <= 0;
+    else if (reset_edges < INPUT_FIRST_EDGE) reset_edges <= reset_edges + 1;
+  end
+
   always @(posedge aclk) begin
     int unsigned job;
     bit          counted;
     if (aresetn && s_axis_tvalid) begin
       job     = u_source.in_packet ? input_job : u_source.packets_accepted;
-      counted = u_source.in_packet || (banks_free > 0) || s_axis_tready;
+      counted = (u_source.in_packet || (banks_free > 0) || s_axis_tready) && (reset_edges >= INPUT_FIRST_EDGE);
       if (s_axis_tready && s_axis_tlast) begin
         u_scoreboard.input_done(job);
         if (rate_measured(job)) begin
@@ -835,13 +851,6 @@ module tb;
       dzg_tb_pkg::report_error({where, ": not every port was driven in the first cycle after the ", what});
     end
   endfunction
-
-  // First edge at which each port takes a transfer, counted from the first
-  // edge that samples aresetn high, or from the edge that takes the last of
-  // the address and data of the soft reset release. Every port must be ready
-  // at that edge and at none before it.
-  localparam int REG_FIRST_EDGE = 3;
-  localparam int INPUT_FIRST_EDGE = 6;
 
   task automatic check_first_transfers(input bit register_port, input string what, input string where);
     bit register_ready;
