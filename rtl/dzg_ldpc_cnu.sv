@@ -103,6 +103,7 @@ module dzg_ldpc_cnu
   dzg_ldpc_cnu_upd u_upd (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .ctrl_cnu_valid        (ctrl_cnu_valid),
       .v2c_upd_push_valid_e3 (v2c_upd_push_valid_e3),
       .v2c_upd_push_edge_e3  (v2c_upd_push_edge_e3),
       .v2c_upd_push_data_e3  (v2c_upd_push_data_e3),

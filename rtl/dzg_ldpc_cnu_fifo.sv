@@ -10,12 +10,12 @@ module dzg_ldpc_cnu_fifo
     input  logic                  rd_en_next,
     input  logic [FIFO_PTR_W-1:0] rd_addr_next,
     output logic [    FIFO_W-1:0] rd_data,
-    input  logic                  wr_en,
+    input  logic                  wr_en_next,
     input  logic [FIFO_PTR_W-1:0] wr_addr_next,
     input  logic [    FIFO_W-1:0] wr_data
 );
 
-  // Every group of four macros has its own copy of the read enable and the
+  // Every group of four macros has its own copy of both enables and the
   // addresses, registered here from their next values, so that no flop
   // drives more than one group.
   localparam int GroupW = 256;
@@ -28,16 +28,19 @@ module dzg_ldpc_cnu_fifo
     // Kept apart so that synthesis does not merge the copies
     (* keep *)logic                  rd_en_q;
     (* keep *)logic [FIFO_PTR_W-1:0] rd_addr_q;
+    (* keep *)logic                  wr_en_q;
     (* keep *)logic [FIFO_PTR_W-1:0] wr_addr_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rd_en_q   <= 1'b0;
         rd_addr_q <= '0;
+        wr_en_q   <= 1'b0;
         wr_addr_q <= '0;
       end else begin
         rd_en_q   <= rd_en_next;
         rd_addr_q <= rd_addr_next;
+        wr_en_q   <= wr_en_next;
         wr_addr_q <= wr_addr_next;
       end
     end
@@ -50,7 +53,7 @@ module dzg_ldpc_cnu_fifo
         .rd_en  (rd_en_q),
         .rd_addr(rd_addr_q),
         .rd_data(rd_data[Low+:Width]),
-        .wr_en  (wr_en),
+        .wr_en  (wr_en_q),
         .wr_addr(wr_addr_q),
         .wr_data(wr_data[Low+:Width])
     );

@@ -7,6 +7,7 @@ module dzg_ldpc_cnu_upd
 (
     input  logic                         clk,
     input  logic                         rst_n,
+    input  logic                         ctrl_cnu_valid,
     input  logic                         v2c_upd_push_valid_e3,
     /* verilator lint_off UNUSEDSIGNAL */
     input  ldpc_edge_t                   v2c_upd_push_edge_e3,
@@ -104,17 +105,42 @@ module dzg_ldpc_cnu_upd
           spec: v2c_upd_push_edge_e3.spec
       };
 
-  assign pop_ptr_next = issue_u0 ? pop_ptr_q + FIFO_PTR_W'(1) : pop_ptr_q;
+  // The push valid fans out to every tag entry, the one-hot ring, the head
+  // and the FIFO macros. Each of these takes its own copy, registered from
+  // the E2 valid as the original is, so that no flop drives them all.
+  (* keep *)logic push_ring_valid_q;
+  (* keep *)logic push_tag_valid_q;
+  (* keep *)logic push_head_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_ring_valid_q <= 1'b0;
+      push_tag_valid_q  <= 1'b0;
+      push_head_valid_q <= 1'b0;
+    end else begin
+      push_ring_valid_q <= ctrl_cnu_valid;
+      push_tag_valid_q  <= ctrl_cnu_valid;
+      push_head_valid_q <= ctrl_cnu_valid;
+    end
+  end
+
+  assign pop_ptr_next  = issue_u0 ? pop_ptr_q + FIFO_PTR_W'(1) : pop_ptr_q;
   assign push_ptr_next = v2c_upd_push_valid_e3 ? push_ptr_q + FIFO_PTR_W'(1) : push_ptr_q;
 
   // The pointers are also kept one-hot, which select tag entries without a
   // decoder behind the issue.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_ptr_q    <= '0;
-      push_onehot_q <= FIFO_DEPTH'(1);
+      push_ptr_q <= '0;
     end else if (v2c_upd_push_valid_e3) begin
-      push_ptr_q    <= push_ptr_next;
+      push_ptr_q <= push_ptr_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_onehot_q <= FIFO_DEPTH'(1);
+    end else if (push_ring_valid_q) begin
       push_onehot_q <= {push_onehot_q[FIFO_DEPTH-2:0], push_onehot_q[FIFO_DEPTH-1]};
     end
   end
@@ -132,7 +158,7 @@ module dzg_ldpc_cnu_upd
   // One register per entry, so that synthesis keeps flops and no memory
   for (genvar entry = 0; entry < FIFO_DEPTH; entry++) begin : g_tag
     always_ff @(posedge clk) begin
-      if (v2c_upd_push_valid_e3 && push_onehot_q[entry]) begin
+      if (push_tag_valid_q && push_onehot_q[entry]) begin
         tag_q[entry] <= push_tag;
       end
     end
@@ -149,7 +175,7 @@ module dzg_ldpc_cnu_upd
   // The head entry is held in a register of its own, so the issue decision
   // reads flops. A push into the entry that becomes the head is passed on.
   always_ff @(posedge clk) begin
-    if (v2c_upd_push_valid_e3 && (push_ptr_q == pop_ptr_next)) begin
+    if (push_head_valid_q && (push_ptr_q == pop_ptr_next)) begin
       head_q <= push_tag;
     end else if (issue_u0) begin
       head_q <= second;
@@ -189,7 +215,7 @@ module dzg_ldpc_cnu_upd
       .rd_en_next  (fifo_rd_en_next),
       .rd_addr_next(pop_ptr_next),
       .rd_data     (fifo_rd_data),
-      .wr_en       (v2c_upd_push_valid_e3),
+      .wr_en_next  (ctrl_cnu_valid),
       .wr_addr_next(push_ptr_next),
       .wr_data     (v2c_upd_push_data_e3)
   );
