@@ -86,6 +86,11 @@ module dzg_ldpc_cnu_v2c
   // E3 per lane group
   // ===========================================================================
 
+  // One scaling copy per lane, because the product's partial terms would
+  // otherwise be shared by every lane of a group
+  (* keep *)logic [Z_MAX-1:0][ALPHA_W-1:0] e4_alpha_q;
+  (* keep *)logic [Z_MAX-1:0][ BETA_W-1:0] e4_beta_q;
+
   logic [Z_MAX-1:0][  MAG_W-1:0] min1_q;
   logic [Z_MAX-1:0][  MAG_W-1:0] min2_q;
   logic [Z_MAX-1:0][ EDGE_W-1:0] idx_q;
@@ -99,6 +104,9 @@ module dzg_ldpc_cnu_v2c
     (* keep *)logic [DEG_MAX-1:0] onehot_q;
     (* keep *)logic               first_q;
     (* keep *)logic               first_iter_q;
+    (* keep *)logic               last_q;
+    (* keep *)logic [ALPHA_W-1:0] alpha_q;
+    (* keep *)logic [ BETA_W-1:0] beta_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -114,8 +122,12 @@ module dzg_ldpc_cnu_v2c
         onehot_q     <= DEG_MAX'(1) << ctrl_cnu_edge.index;
         first_q      <= ctrl_cnu_edge.first;
         first_iter_q <= ctrl_cnu_edge.first_iter;
+        last_q       <= ctrl_cnu_edge.last;
+        alpha_q      <= ctrl_cnu_ctx[ctrl_cnu_edge.bank].alpha;
+        beta_q       <= ctrl_cnu_ctx[ctrl_cnu_edge.bank].beta;
       end
     end
+
 
     for (genvar offset = 0; offset < GroupLanes; offset++) begin : g_lane
       localparam int Lane = group * GroupLanes + offset;
@@ -206,6 +218,15 @@ module dzg_ldpc_cnu_v2c
 
         assign signs_kept = first_q ? '0 : (signs_q[Lane] & ~onehot_q);
 
+        // Scaling of the record, held from the layer's last edge because the
+        // next edge at E3 can belong to the other bank's job
+        always_ff @(posedge clk) begin
+          if (valid_q && last_q) begin
+            e4_alpha_q[Lane] <= alpha_q;
+            e4_beta_q[Lane]  <= beta_q;
+          end
+        end
+
         always_ff @(posedge clk) begin
           if (valid_q) begin
             min1_q[Lane]   <= min1;
@@ -255,17 +276,17 @@ module dzg_ldpc_cnu_v2c
   // E4 records
   // ===========================================================================
 
-  ldpc_ctx_t             e4_ctx;
-  logic      [Z_MAX-1:0] e4_parity_live;
+  logic [  Z_W-1:0] e4_z;
+  logic [Z_MAX-1:0] e4_parity_live;
 
-  assign e4_ctx = ctrl_cnu_ctx[e4_bank_q];
+  assign e4_z = ctrl_cnu_ctx[e4_bank_q].z;
 
   for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_e4
     ldpc_rec_lane_t rec;
     ldpc_upd_lane_t upd;
 
-    assign rec.m1 = scale(min1_q[lane], e4_ctx.alpha, e4_ctx.beta);
-    assign rec.m2 = scale(min2_q[lane], e4_ctx.alpha, e4_ctx.beta);
+    assign rec.m1 = scale(min1_q[lane], e4_alpha_q[lane], e4_beta_q[lane]);
+    assign rec.m2 = scale(min2_q[lane], e4_alpha_q[lane], e4_beta_q[lane]);
     assign rec.idx = idx_q[lane];
     assign rec.signs = signs_q[lane];
     assign rec.sign = ^signs_q[lane];
@@ -278,7 +299,7 @@ module dzg_ldpc_cnu_v2c
     assign v2c_rec_wr_data_e4[lane*REC_LANE_W+:REC_LANE_W] = rec;
     assign v2c_upd_rec_e4[lane*UPD_LANE_W+:UPD_LANE_W] = upd;
 
-    assign e4_parity_live[lane] = parity_q[lane] && (Z_W'(lane) < e4_ctx.z);
+    assign e4_parity_live[lane] = parity_q[lane] && (Z_W'(lane) < e4_z);
   end
 
   assign v2c_all_layer_valid_e4 = e4_valid_q;
