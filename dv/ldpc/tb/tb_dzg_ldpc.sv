@@ -704,7 +704,11 @@ module tb;
     bit bank_freed;
     bit header;
     bit header_taken;
+`ifdef DZG_LDPC_GLS
+    bank_freed   = 1'b0;
+`else
     bank_freed   = u_dut.u_ingress.egress_ingress_bank_free;
+`endif
     header       = !u_source.in_packet;
     header_taken = aresetn && s_axis_tvalid && s_axis_tready && header && job_good(u_source.packets_accepted);
     if (!aresetn || in_soft_reset) banks_free <= 2;
@@ -781,6 +785,8 @@ module tb;
     layers_closest    = -1;
   end
 
+  // The netlist has no unit names, so the gate-level run leaves the monitor out
+`ifndef DZG_LDPC_GLS
   always @(posedge aclk) begin
     if (aresetn) begin
       if (u_dut.u_ctrl.u_issue.head_valid_q && !u_dut.u_ctrl.u_issue.head_pending_q) begin
@@ -795,6 +801,7 @@ module tb;
       end
     end
   end
+`endif
 
   // ===========================================================================
   // Resets and output stalls
@@ -1428,9 +1435,11 @@ module tb;
              u_scoreboard.total_output, u_scoreboard.total_aborted, u_scoreboard.total_dropped,
              u_scoreboard.total_lost, hard_resets, soft_resets);
     if (in_soft_reset) finish_test("soft reset still in force at the end");
+`ifndef DZG_LDPC_GLS
     $display("INFLIGHT edges peak %0d of %0d, held %0d cycles; layers held %0d cycles, closest approach %s",
              edges_peak, dzg_ldpc_pkg::EDGES_INFLIGHT, edge_holds, layer_holds,
              (layers_closest < 0) ? "none" : $sformatf("%0d cycles", layers_closest));
+`endif
 
     // per job, then the lowest of each graph
     if (rate_min != 0) begin
