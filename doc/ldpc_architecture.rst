@@ -343,12 +343,12 @@ delays on every port. The following table gives its figures.
 ==============================  ==========================================
 Figure                          Value
 ==============================  ==========================================
-Cells with a signal pin         163,328
-Cells with taps and fillers     390,073
+Cells with a signal pin         172,011
+Cells with taps and fillers     407,502
 Macros                          78 (64 of 64 x 64, 14 of 64 x 256)
-Core area                       101,764 um2
-Setup slack, WC and BC          +529.7 ps and +1,343.4 ps
-Hold slack, WC and BC           +42.7 ps and +8.4 ps
+Core area                       103,686 um2
+Setup slack, WC and BC          +683.9 ps and +1,429.7 ps
+Hold slack, WC and BC           +43.2 ps and +6.7 ps
 Unrouted nets                   0
 Router DRC violations           0
 ==============================  ==========================================

@@ -350,31 +350,36 @@ Job   Graph  Z    M    Max iter  Stop  CRC    Model result
 ====  =====  ===  ===  ========  ====  =====  ==========================================
 
 ``make ldpc-gls`` passed with 1,117 input beats, 132 output beats and 13
-register checks, no mismatch, in 3,497 cycles, the same count as the RTL
-gives for this test. The reset checker saw 9 cycles in reset and 3,488 after
-release.
+register checks, no mismatch, in 3,504 cycles, the same count as the RTL
+gives for this test. The reset checker saw 9 cycles in reset and 3,495 after
+release. The testbench's unit probes (the bank count of the rate measurement
+and the in-flight monitor) are left out of this run, because the netlist has
+no unit names.
 
 ``make ldpc-equiv`` proves the routed netlist equal to the RTL of the
 Z_MAX = 96 build, and ``make ldpc-equiv-synth`` the synthesized one, with one
 job for each unit of the synthesis and one for the top's own logic. A
 netlist is proved only against the RTL it was synthesized from, so both are
 run again after every change to the RTL. The following table gives the jobs
-of ``make ldpc-equiv-synth``, run with two jobs of two threads at once.
+of ``make ldpc-equiv`` on the routed netlist of the release RTL, run with two
+jobs of two threads at once. The layout gives the two reset synchronizers
+modules of their own, and each has its own job.
 
-====================================  ======  ======  =======
-Job                                   Cells   Result  Seconds
-====================================  ======  ======  =======
-Top                                   2       proved  1
-dzg_ldpc_appmem                       3,682   proved  1
-dzg_ldpc_cnu                          79,003  proved  44
-dzg_ldpc_ctrl                         9,261   proved  4
-dzg_ldpc_egress (with its rotator)    10,599  proved  3
-dzg_ldpc_graph                        4,500   proved  5
-dzg_ldpc_ingress                      13,533  proved  3
-dzg_ldpc_regs                         1,514   proved  1
-dzg_ldpc_shift (96 lanes of 8 bits)   14,346  proved  2
-dzg_reset_sync                        5       proved  1
-====================================  ======  ======  =======
+=======================================  ======  ======  =======
+Job                                      Cells   Result  Seconds
+=======================================  ======  ======  =======
+Top                                      2,999   proved  1
+dzg_ldpc_appmem                          8,523   proved  1
+dzg_ldpc_cnu                             99,551  proved  49
+dzg_ldpc_ctrl                            9,686   proved  4
+dzg_ldpc_egress (with its rotator)       12,168  proved  2
+dzg_ldpc_graph                           4,604   proved  6
+dzg_ldpc_ingress                         16,589  proved  3
+dzg_ldpc_regs                            2,431   proved  1
+dzg_ldpc_shift (96 lanes of 8 bits)      15,448  proved  2
+dzg_reset_sync (datapath)                6       proved  1
+dzg_reset_sync (hard reset)              6       proved  0
+=======================================  ======  ======  =======
 
 The proof takes the memory macros at their pins, leaves the registers free
 rather than paired, and lets an unknown value of the RTL take any value. The
