@@ -25,7 +25,10 @@ module dzg_ldpc_ctrl_formal
     input  logic       [SHIFT_W-1:0]              free_write_shift,
     input  logic                                  free_layer_ok,
     // egress
-    input  logic                                  free_egress_ready
+    input  logic                                  free_egress_ready,
+    // column watched by the scoreboard lemmas
+    input  logic                                  free_watch_bank,
+    input  logic       [  COL_W-1:0]              free_watch_col
 );
 
   // ===========================================================================
@@ -580,6 +583,7 @@ module dzg_ldpc_ctrl_formal
   // ===========================================================================
 
   logic [1:0][COLS-1:0]        pending;
+  logic [1:0][(1<<COL_W)-1:0]  pending_pad;
   logic [EDGE_CNT_W-1:0]       edges_inflight;
   logic [LAYER_CNT_W-1:0]      layers_inflight;
   logic [1:0][EDGE_CNT_W-1:0]  edges_out;
@@ -592,6 +596,22 @@ module dzg_ldpc_ctrl_formal
   assign edges_out       = u_ctrl.u_job.edges_out_q;
   assign layers_out      = u_ctrl.u_job.layers_out_q;
   assign slot_state      = u_ctrl.u_job.slot_state_q;
+
+  // Balanced adder tree, which the induction handles far better than a chain
+  function automatic logic [7:0] ones_of(input logic [(1<<COL_W)-1:0] bits);
+    logic [7:0] sum[1<<COL_W];
+    for (int i = 0; i < (1 << COL_W); i++) sum[i] = 8'(bits[i]);
+    for (int level = COL_W - 1; level >= 0; level--) begin
+      for (int i = 0; i < (1 << level); i++) sum[i] = sum[2*i] + sum[2*i+1];
+    end
+    return sum[0];
+  endfunction
+
+  // Column numbers past the last column read as not pending
+  always_comb begin
+    pending_pad = '0;
+    for (int b = 0; b < 2; b++) pending_pad[b][COLS-1:0] = pending[b];
+  end
 
   logic issue_not_pending_ok;
   logic issue_sets_pending_ok;
@@ -630,25 +650,22 @@ module dzg_ldpc_ctrl_formal
 
   always_comb begin
     logic [EDGE_CNT_W:0] pending_ones;
-    pending_ones = '0;
-    for (int b = 0; b < 2; b++) begin
-      for (int c = 0; c < COLS; c++) pending_ones += (EDGE_CNT_W + 1)'(pending[b][c]);
-    end
+    pending_ones = (EDGE_CNT_W + 1)'(ones_of(pending_pad[0])) + (EDGE_CNT_W + 1)'(ones_of(pending_pad[1]));
 
     // scoreboard
     issue_not_pending_ok    = !(ctrl_appmem_rd_valid
-                                && pending[ctrl_appmem_rd_bank][ctrl_appmem_rd_col]);
-    issue_sets_pending_ok   = !(issue_hist_q && !pending[issue_bank_hist_q][issue_col_hist_q]);
+                                && pending_pad[ctrl_appmem_rd_bank][ctrl_appmem_rd_col]);
+    issue_sets_pending_ok   = !(issue_hist_q && !pending_pad[issue_bank_hist_q][issue_col_hist_q]);
     write_was_pending_ok    = !(cnu_ctrl_write_valid
-                                && !pending[cnu_ctrl_write.bank][cnu_ctrl_write.col]);
-    write_clears_pending_ok = !(write_hist_q && pending[write_bank_hist_q][write_col_hist_q]);
+                                && !pending_pad[cnu_ctrl_write.bank][cnu_ctrl_write.col]);
+    write_clears_pending_ok = !(write_hist_q && pending_pad[write_bank_hist_q][write_col_hist_q]);
     pending_count_ok        = pending_ones == (EDGE_CNT_W + 1)'(edges_inflight);
 
     // requests a cycle ahead
     early_read_ok      = !(ctrl_appmem_rd_valid
                            && !(early_read_hist_q && (early_bank_hist_q == ctrl_appmem_rd_bank)
                                 && (early_col_hist_q == ctrl_appmem_rd_col)));
-    early_read_free_ok = !(early_read_hist_q && pending[early_bank_hist_q][early_col_hist_q]);
+    early_read_free_ok = !(early_read_hist_q && pending_pad[early_bank_hist_q][early_col_hist_q]);
     early_tag_ok       = (ctrl_cnu_valid == early_tag_hist_q)
                          && !(ctrl_cnu_valid && (ctrl_cnu_edge != early_edge_hist_q));
 
@@ -734,8 +751,7 @@ module dzg_ldpc_ctrl_formal
   // Induction helpers
   // ===========================================================================
 
-  // The edges in flight are those at E1, at E2 and in the abstract cnu. Each
-  // holds the pending bit of its column, and no two share one.
+  // The edges in flight are those at E1, at E2 and in the abstract cnu
   localparam int HELD        = FLIGHT_DEPTH + 2;
   localparam int FETCH_DEPTH = 8;
   localparam int FETCH_PTR_W = 3;
@@ -743,8 +759,6 @@ module dzg_ldpc_ctrl_formal
 
   logic       [HELD-1:0] held_valid;
   ldpc_edge_t [HELD-1:0] held_edge;
-  logic                  held_pending_ok;
-  logic                  held_distinct_ok;
   logic                  head_pending_ok;
   logic                  early_history_ok;
   logic                  edges_full_flag_ok;
@@ -759,26 +773,12 @@ module dzg_ldpc_ctrl_formal
       held_valid[entry]     = FLIGHT_CNT_W'(age) < flight_count_q;
       held_edge[entry].bank = flight_q[entry].bank;
       held_edge[entry].col  = flight_q[entry].col;
+      held_edge[entry].last = flight_q[entry].last;
     end
     held_valid[FLIGHT_DEPTH]     = u_ctrl.u_issue.shift_valid_q;
     held_edge[FLIGHT_DEPTH]      = u_ctrl.u_issue.edge_e1_q;
     held_valid[FLIGHT_DEPTH + 1] = u_ctrl.u_issue.cnu_valid_q;
     held_edge[FLIGHT_DEPTH + 1]  = u_ctrl.u_issue.edge_e2_q;
-
-    held_pending_ok  = 1'b1;
-    held_distinct_ok = 1'b1;
-    for (int i = 0; i < HELD; i++) begin
-      if (held_valid[i] && ((32'(held_edge[i].col) >= COLS)
-                            || !pending[held_edge[i].bank][held_edge[i].col])) begin
-        held_pending_ok = 1'b0;
-      end
-      for (int j = i + 1; j < HELD; j++) begin
-        if (held_valid[i] && held_valid[j] && (held_edge[i].bank == held_edge[j].bank)
-            && (held_edge[i].col == held_edge[j].col)) begin
-          held_distinct_ok = 1'b0;
-        end
-      end
-    end
 
     cols_in_range_ok = !(u_ctrl.u_issue.head_valid_q
                          && (32'(u_ctrl.u_issue.head_edge_q.col) >= KB_BG1 + M_LIMIT));
@@ -794,7 +794,7 @@ module dzg_ldpc_ctrl_formal
 
     head_pending_ok    = !u_ctrl.u_issue.head_valid_q
                          || (u_ctrl.u_issue.head_pending_q
-                             == pending[u_ctrl.u_issue.head_edge_q.bank][u_ctrl.u_issue.head_edge_q.col]);
+                             == pending_pad[u_ctrl.u_issue.head_edge_q.bank][u_ctrl.u_issue.head_edge_q.col]);
     early_history_ok   = (early_read_hist_q == (u_ctrl.u_issue.head_valid_q
                                                 && !u_ctrl.u_issue.head_pending_q))
                          && (early_bank_hist_q == u_ctrl.u_issue.head_edge_q.bank)
@@ -802,10 +802,127 @@ module dzg_ldpc_ctrl_formal
     edges_full_flag_ok = u_ctrl.u_issue.edges_full_q == (32'(edges_inflight) == EDGES_INFLIGHT);
   end
 
+  // Watched column
+  //
+  // One column, free but fixed for the whole trace, stands for every column.
+  // Its pending bit is set exactly when one edge in flight holds it, which
+  // needs no pairwise comparison of the edges in flight.
+  logic                     watch_bank_q;
+  logic [      COL_W-1:0]   watch_col_q;
+  logic [FLIGHT_CNT_W:0]    watch_held;
+  logic                     watch_pending;
+  logic                     watch_held_ok;
+  logic                     watch_issue_ok;
+  logic                     watch_write_ok;
+
+  always_ff @(posedge clk) begin
+    if (formal_first) begin
+      watch_bank_q <= free_watch_bank;
+      watch_col_q  <= free_watch_col;
+    end
+  end
+
+  always_comb begin
+    watch_held = '0;
+    for (int i = 0; i < HELD; i++) begin
+      watch_held += (FLIGHT_CNT_W + 1)'(held_valid[i] && (held_edge[i].bank == watch_bank_q)
+                                        && (held_edge[i].col == watch_col_q));
+    end
+    watch_pending  = pending_pad[watch_bank_q][watch_col_q];
+    watch_held_ok  = (watch_held <= (FLIGHT_CNT_W + 1)'(1)) && (watch_pending == (watch_held != '0));
+    watch_issue_ok = !(ctrl_appmem_rd_valid && (ctrl_appmem_rd_bank == watch_bank_q)
+                       && (ctrl_appmem_rd_col == watch_col_q) && watch_pending);
+    watch_write_ok = !(cnu_ctrl_write_valid && (cnu_ctrl_write.bank == watch_bank_q)
+                       && (cnu_ctrl_write.col == watch_col_q) && !watch_pending);
+  end
+
+  // Columns held by the last edge of a layer, set at issue and cleared by the
+  // write, so the layer counters need no sum over the edges in flight
+  logic [1:0][(1<<COL_W)-1:0] last_pending_q;
+  logic                       watch_last;
+  logic                       watch_last_ok;
+  logic                       layer_last_ok;
+  logic                       last_pending_ok;
+  logic                       bank_counts_ok;
+  logic                       layers_full_flag_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pending_q <= '0;
+    end else begin
+      if (cnu_ctrl_write_valid) last_pending_q[cnu_ctrl_write.bank][cnu_ctrl_write.col] <= 1'b0;
+      if (ctrl_appmem_rd_valid && u_ctrl.issue_job_layer_last) begin
+        last_pending_q[ctrl_appmem_rd_bank][ctrl_appmem_rd_col] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [1:0][EDGE_CNT_W:0] pending_ones_bank;
+    logic [1:0][EDGE_CNT_W:0] last_ones_bank;
+
+    watch_last = 1'b0;
+    for (int i = 0; i < HELD; i++) begin
+      if (held_valid[i] && (held_edge[i].bank == watch_bank_q) && (held_edge[i].col == watch_col_q)
+          && held_edge[i].last) begin
+        watch_last = 1'b1;
+      end
+    end
+    watch_last_ok   = (last_pending_q[watch_bank_q][watch_col_q] == watch_last)
+                      && !(cnu_ctrl_write_valid && (cnu_ctrl_write.bank == watch_bank_q)
+                           && (cnu_ctrl_write.col == watch_col_q) && (cnu_ctrl_layer_valid != watch_last));
+    layer_last_ok   = !(cnu_ctrl_write_valid
+                        && (cnu_ctrl_layer_valid
+                            != last_pending_q[cnu_ctrl_write.bank][cnu_ctrl_write.col]));
+    last_pending_ok = (last_pending_q & ~pending_pad) == '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int c = KB_BG1 + M_LIMIT; c < (1 << COL_W); c++) begin
+        if (pending_pad[b][c]) last_pending_ok = 1'b0;
+      end
+    end
+
+    for (int b = 0; b < 2; b++) begin
+      pending_ones_bank[b] = (EDGE_CNT_W + 1)'(ones_of(pending_pad[b]));
+      last_ones_bank[b]    = (EDGE_CNT_W + 1)'(ones_of(last_pending_q[b]));
+    end
+    bank_counts_ok = (32'(pending_ones_bank[0]) == 32'(edges_out[0]))
+                     && (32'(pending_ones_bank[1]) == 32'(edges_out[1]))
+                     && (32'(last_ones_bank[0]) == 32'(layers_out[0]))
+                     && (32'(last_ones_bank[1]) == 32'(layers_out[1]))
+                     && (32'(last_ones_bank[0]) + 32'(last_ones_bank[1]) == 32'(layers_inflight));
+    layers_full_flag_ok = u_ctrl.u_issue.layers_full_q == (32'(layers_inflight) == LAYERS_INFLIGHT);
+  end
+
+  // Job order queue against the harness shadow
+  logic order_shadow_ok;
+
+  always_comb begin
+    order_shadow_ok = (32'(u_ctrl.u_job.order_count_q) == 32'(shadow_count_q))
+                      && (u_ctrl.u_job.order_rd_ptr_q == shadow_rd_q)
+                      && (u_ctrl.u_job.order_wr_ptr_q == shadow_wr_q)
+                      && (shadow_wr_q - shadow_rd_q == SHADOW_PTR_W'(shadow_count_q))
+                      && (32'(shadow_count_q) <= SHADOW_DEPTH)
+                      && !(u_ctrl.u_job.order_room_q && (32'(shadow_count_q) == SHADOW_DEPTH));
+    for (int entry = 0; entry < SHADOW_DEPTH; entry++) begin
+      logic [SHADOW_PTR_W-1:0] age;
+      age = SHADOW_PTR_W'(entry) - shadow_rd_q;
+      if ((SHADOW_CNT_W'(age) < shadow_count_q)
+          && ((u_ctrl.u_job.order_q[entry].tag != shadow_q[entry].tag)
+              || (u_ctrl.u_job.order_q[entry].z_field != shadow_q[entry].z_field)
+              || (u_ctrl.u_job.order_q[entry].f_field != shadow_q[entry].f_field)
+              || (u_ctrl.u_job.order_q[entry].err != shadow_q[entry].err)
+              || (u_ctrl.u_job.order_q[entry].bank != shadow_q[entry].bank)
+              || (u_ctrl.u_job.order_q[entry].bg != shadow_q[entry].bg)
+              || (u_ctrl.u_job.order_q[entry].z != shadow_q[entry].z)
+              || (u_ctrl.u_job.order_q[entry].k_prime != shadow_q[entry].k_prime)
+              || (u_ctrl.u_job.order_q[entry].crc_sel != shadow_q[entry].crc_sel))) begin
+        order_shadow_ok = 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      f_held_pending : assert (held_pending_ok);
-      f_held_distinct : assert (held_distinct_ok);
       f_head_pending : assert (head_pending_ok);
       f_early_history : assert (early_history_ok);
       f_edges_full_flag : assert (edges_full_flag_ok);
@@ -819,6 +936,15 @@ module dzg_ldpc_ctrl_formal
       f_fetch_pointers : assert (u_ctrl.u_fetch.fifo_wr_ptr_q - u_ctrl.u_fetch.fifo_rd_ptr_q
                                  == FETCH_PTR_W'(u_ctrl.u_fetch.fifo_count_q));
       f_flight_pointers : assert (flight_wr_q - flight_rd_q == FLIGHT_PTR_W'(flight_count_q));
+      f_watch_held : assert (watch_held_ok);
+      f_watch_issue : assert (watch_issue_ok);
+      f_watch_write : assert (watch_write_ok);
+      f_watch_last : assert (watch_last_ok);
+      f_layer_last : assert (layer_last_ok);
+      f_last_pending : assert (last_pending_ok);
+      f_bank_counts : assert (bank_counts_ok);
+      f_layers_full_flag : assert (layers_full_flag_ok);
+      f_order_shadow : assert (order_shadow_ok);
     end
   end
 
@@ -889,5 +1015,8 @@ module dzg_ldpc_ctrl_formal
   cover property (@(posedge clk) rst_n && (32'(edges_inflight) == EDGES_INFLIGHT));
   c_layers_full :
   cover property (@(posedge clk) rst_n && (32'(layers_inflight) == LAYERS_INFLIGHT));
+  c_verdict_first :
+  cover property (@(posedge clk) rst_n && u_ctrl.u_issue.verdict_valid
+                  && !u_ctrl.u_issue.spec_started);
 
 endmodule
