@@ -53,7 +53,20 @@ module dzg_ldpc_ctrl_checker
     input logic            [          1:0][LAYER_W-1:0] slot_m_q,
     input logic            [          1:0][ ITER_W-1:0] slot_max_iter_q,
     input logic            [          1:0]              slot_stop_q,
-    input logic            [GRAPH_LAT-1:0]              side_valid_q
+    input logic            [GRAPH_LAT-1:0]              side_valid_q,
+    input logic                                         head_valid_q,
+    input logic                                         head_pending_q,
+    input ldpc_edge_t                                   head_edge_q,
+    input logic                                         edges_full_q,
+    input logic                                         layers_full_q,
+    input logic                                         issue_verdict_valid,
+    input logic                                         issue_spec_started,
+    input logic            [          3:0]              credit_used_q,
+    input logic            [          3:0]              fifo_count_q,
+    input logic            [          2:0]              fifo_wr_ptr_q,
+    input logic            [          2:0]              fifo_rd_ptr_q,
+    input logic            [          2:0]              order_count_q,
+    input logic                                         order_room_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -616,6 +629,98 @@ module dzg_ldpc_ctrl_checker
     $error("%m");
   end
 
+  // ===========================================================================
+  // Invariants behind the proofs
+  // ===========================================================================
+
+  logic             early_hist_q;
+  logic             early_bank_hist_q;
+  logic [COL_W-1:0] early_col_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_hist_q      <= 1'b0;
+      early_bank_hist_q <= 1'b0;
+      early_col_hist_q  <= '0;
+    end else begin
+      early_hist_q      <= ctrl_appmem_early_valid;
+      early_bank_hist_q <= ctrl_appmem_early_bank;
+      early_col_hist_q  <= ctrl_appmem_early_col;
+    end
+  end
+
+  f_head_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !head_valid_q || (head_pending_q == pending_q[head_edge_q.bank][head_edge_q.col]))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  f_early_history :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (early_hist_q == (head_valid_q && !head_pending_q))
+    && (early_bank_hist_q == head_edge_q.bank) && (early_col_hist_q == head_edge_q.col))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  f_edges_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    edges_full_q == (32'(edges_inflight_q) == EDGES_INFLIGHT))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  f_layers_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    layers_full_q == (32'(layers_inflight_q) == LAYERS_INFLIGHT))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  f_fetch_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(credit_used_q) == 32'(fifo_count_q) + 32'($countones(side_valid_q)))
+    && (credit_used_q <= 4'd8))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  f_fetch_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fifo_wr_ptr_q - fifo_rd_ptr_q == 3'(fifo_count_q)) && (fifo_count_q <= 4'd8))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  f_order_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(order_count_q) == 32'(shadow_count_q)) && !(order_room_q && (order_count_q == 3'd4)))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  // ===========================================================================
+  // Verdict ahead of the speculative layer
+  // ===========================================================================
+
+  // Counted for the testbench that holds back write events to reach it
+  int verdict_first = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && issue_verdict_valid && !issue_spec_started) verdict_first++;
+  end
+
+  c_verdict_first :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_verdict_valid && !issue_spec_started);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
@@ -630,5 +735,18 @@ bind dzg_ldpc_ctrl dzg_ldpc_ctrl_checker u_ctrl_checker (
     .slot_m_q         (u_job.slot_m_q),
     .slot_max_iter_q  (u_job.slot_max_iter_q),
     .slot_stop_q      (u_job.slot_stop_q),
-    .side_valid_q     (u_fetch.side_valid_q)
+    .side_valid_q     (u_fetch.side_valid_q),
+    .head_valid_q     (u_issue.head_valid_q),
+    .head_pending_q   (u_issue.head_pending_q),
+    .head_edge_q      (u_issue.head_edge_q),
+    .edges_full_q     (u_issue.edges_full_q),
+    .layers_full_q    (u_issue.layers_full_q),
+    .issue_verdict_valid(u_issue.verdict_valid),
+    .issue_spec_started (u_issue.spec_started),
+    .credit_used_q    (u_fetch.credit_used_q),
+    .fifo_count_q     (u_fetch.fifo_count_q),
+    .fifo_wr_ptr_q    (u_fetch.fifo_wr_ptr_q),
+    .fifo_rd_ptr_q    (u_fetch.fifo_rd_ptr_q),
+    .order_count_q    (u_job.order_count_q),
+    .order_room_q     (u_job.order_room_q)
 );

@@ -112,6 +112,8 @@ module tb;
   int    set_groups     = 0;
   int    set_ready_pct  = 100;
   int    set_slack      = 0;
+  int    set_hold       = 0;
+  int    set_shared     = 0;
   int    set_load_min   = 20;
   int    set_load_max   = 80;
   int    set_m_full     = 0;
@@ -158,6 +160,14 @@ module tb;
           used[c]       = 1;
           tcol[g][l][k] = c;
           tval[g][l][k] = $urandom_range(0, 383);
+        end
+        // every row opens on one column, so a layer's first edge waits for
+        // the same column of the layer before
+        if (set_shared != 0) begin
+          for (int k = 1; k < tdeg[g][l]; k++) begin
+            if (tcol[g][l][k] == 0) tcol[g][l][k] = tcol[g][l][0];
+          end
+          tcol[g][l][0] = 0;
         end
       end
     end
@@ -320,6 +330,7 @@ module tb;
   int layers_out;
   int lost;
   int issued;
+  int skipped;
 
   typedef struct {
     ldpc_edge_t e;
@@ -477,6 +488,7 @@ module tb;
     if (jobs[jn].verdicts < seq_iter - 1 || jobs[jn].vcycle[seq_iter-1] != cyc - 1) return;
     if (!jobs[jn].vpass[seq_iter-1]) return;
     if (seq_layer == 0 && seq_index != 0) return;
+    if (seq_layer == 0) skipped++;
     next_job(1);
   endtask
 
@@ -552,6 +564,8 @@ module tb;
     int vcycle;
     bit drop;
     int extra;
+    bit evented;
+    int write_at;
   } layer_t;
 
   layer_t          layer_q    [$];
@@ -559,6 +573,7 @@ module tb;
   int              bank_iter[2];
   int              wr_left;
   int              last_write;
+  int              held_layers;
 
   task automatic add_to_layer(input ldpc_edge_t e);
     ldpc_write_evt_t w;
@@ -575,6 +590,8 @@ module tb;
       l.spec     = e.spec;
       l.vknown   = 0;
       l.extra    = (set_slack > 0) ? $urandom_range(0, set_slack) : 0;
+      l.evented  = 0;
+      l.write_at = 0;
       layer_q.push_back(l);
     end
     layer_q[layer_q.size()-1].d++;
@@ -640,6 +657,29 @@ module tb;
     end
   endtask
 
+  // Layer event of the layer at the front of the write queue
+  function automatic ldpc_layer_evt_t layer_event(input bit dropped);
+    ldpc_layer_evt_t l;
+    int jn;
+    jn        = layer_q[0].job;
+    l.bank    = layer_q[0].bank;
+    l.dropped = dropped;
+    // one layer fails in an iteration before convergence, in any position
+    l.ok = layer_q[0].iter >= jobs[jn].conv
+           || layer_q[0].layer != (layer_q[0].iter * 13 + jn * 7) % int'(jobs[jn].d.m);
+    return l;
+  endfunction
+
+  // With set_hold, the last layer of an iteration of a stop job reports its
+  // layer event first and its writes set_hold cycles later, so the verdict
+  // reaches ctrl while that layer's columns are still pending.
+  function automatic bit held_back();
+    int jn;
+    jn = layer_q[0].job;
+    return set_hold != 0 && jobs[jn].d.stop && !layer_q[0].spec
+           && layer_q[0].layer == int'(jobs[jn].d.m) - 1;
+  endfunction
+
   // Writes of the next cycle, at the earliest cycles the write rules allow plus slack
   task automatic drive_writes();
     write_valid <= 1'b0;
@@ -653,7 +693,17 @@ module tb;
       if (layer_q[0].spec && layer_q[0].vknown && start < layer_q[0].vcycle + 1) begin
         start = layer_q[0].vcycle + 1;
       end
-      if (cyc + 1 >= start) wr_left = layer_q[0].d;
+      if (cyc + 1 >= start) begin
+        if (held_back() && !layer_q[0].evented) begin
+          layer_valid <= 1'b1;
+          layer_evt   <= layer_event(1'b0);
+          layer_q[0].evented  = 1;
+          layer_q[0].write_at = cyc + 1 + set_hold;
+          held_layers++;
+          return;
+        end
+        if (!layer_q[0].evented || cyc + 1 >= layer_q[0].write_at) wr_left = layer_q[0].d;
+      end
     end
     if (wr_left != 0) begin
       ldpc_write_evt_t w;
@@ -663,16 +713,10 @@ module tb;
       write_evt   <= w;
       wr_left--;
       if (wr_left == 0) begin
-        ldpc_layer_evt_t l;
-        int jn;
-        jn        = layer_q[0].job;
-        l.bank    = layer_q[0].bank;
-        l.dropped = w.dropped;
-        // one layer fails in an iteration before convergence, in any position
-        l.ok = layer_q[0].iter >= jobs[jn].conv
-               || layer_q[0].layer != (layer_q[0].iter * 13 + jn * 7) % int'(jobs[jn].d.m);
-        layer_valid <= 1'b1;
-        layer_evt   <= l;
+        if (!layer_q[0].evented) begin
+          layer_valid <= 1'b1;
+          layer_evt   <= layer_event(w.dropped);
+        end
         last_write = cyc + 1;
         void'(layer_q.pop_front());
       end
@@ -745,6 +789,11 @@ module tb;
     x.iterations = ITER_W'(jobs[jn].iterations);
     x.converged  = jobs[jn].converged;
     if (jobs[jn].d.err == ERR_NONE) begin
+      for (int c = 0; c < COLS; c++) begin
+        if (pend[x.bank][c] || dut.u_issue.pending_q[x.bank][c]) begin
+          fail($sformatf("job end tag %0h with column %0d of bank %0d pending", x.tag, c, x.bank));
+        end
+      end
       for (int c = 0; c < KB_MAX; c++) x.rot[c*SHIFT_W+:SHIFT_W] = SHIFT_W'(rot_model[x.bank][c]);
       bank_free_at[x.bank] = cyc + $urandom_range(set_load_min, set_load_max);
     end
@@ -793,6 +842,8 @@ module tb;
     layers_out   = 0;
     wr_left      = 0;
     last_write   = 0;
+    held_layers  = 0;
+    skipped      = 0;
   endtask
 
   always @(posedge clk) begin
@@ -855,6 +906,12 @@ module tb;
       end
       "reset": begin
         set_reset_at = 1;
+      end
+      "verdict_first": begin
+        set_stop_pct = 100;
+        set_iter_max = 6;
+        set_hold     = 8;
+        set_shared   = 1;
       end
       "target46", "target4": begin
         set_jobs       = 6;
@@ -940,6 +997,13 @@ module tb;
     if (busy) fail("busy with no job left");
     if (edges_out != 0 || layers_out != 0) fail("edges or layers still outstanding");
     if (lost != 0) fail($sformatf("%0d issue cycles lost", lost));
+    if (set_hold != 0) begin
+      // the skip must have happened, and every verdict that came first seen
+      $display("%0d layers held back, %0d verdicts ahead of the speculative layer, %0d layers skipped",
+               held_layers, dut.u_ctrl_checker.verdict_first, skipped);
+      if (skipped == 0) fail("no speculative layer skipped");
+      if (dut.u_ctrl_checker.verdict_first < skipped) fail("fewer verdicts ahead than layers skipped");
+    end
     if (dut.u_ctrl_checker.failures != 0) begin
       fail($sformatf("%0d checker assertions failed", dut.u_ctrl_checker.failures));
     end
