@@ -243,9 +243,11 @@ module dzg_ldpc_ctrl_formal
   // induction helpers
   if (GRAPH_REAL) begin : g_graph
     logic [GRAPH_LAT-1:0] stages_valid;
+    logic [GRAPH_LAT-1:0] stages_bank;
     logic                 stages_cols_ok;
 
     assign stages_valid   = '1;
+    assign stages_bank    = '0;
     assign stages_cols_ok = 1'b1;
 
     dzg_ldpc_graph u_graph (
@@ -267,12 +269,14 @@ module dzg_ldpc_ctrl_formal
     ldpc_edge_t [GRAPH_LAT-1:0] edge_q;
     ldpc_edge_t                 lookup;
     logic       [GRAPH_LAT-1:0] stages_valid;
+    logic       [GRAPH_LAT-1:0] stages_bank;
     logic                       stages_cols_ok;
 
     always_comb begin
       stages_valid   = valid_q;
       stages_cols_ok = 1'b1;
       for (int stage = 0; stage < GRAPH_LAT; stage++) begin
+        stages_bank[stage] = edge_q[stage].bank;
         if (valid_q[stage] && (32'(edge_q[stage].col) >= KB_BG1 + M_LIMIT)) stages_cols_ok = 1'b0;
       end
     end
@@ -918,6 +922,93 @@ module dzg_ldpc_ctrl_formal
               || (u_ctrl.u_job.order_q[entry].crc_sel != shadow_q[entry].crc_sel))) begin
         order_shadow_ok = 1'b0;
       end
+    end
+  end
+
+  // Bank slots against the edges on their way to issue
+  //
+  // Items in age order: the head, the edge FIFO, the graph stages and the
+  // request sequencer. A bank's items exist only while its slot waits or
+  // runs, its first item opens the job and its job_last item ends it.
+  localparam int ITEMS = 1 + FETCH_DEPTH + GRAPH_LAT + 1;
+
+  logic [ITEMS-1:0] item_valid;
+  logic [ITEMS-1:0] item_bank;
+  logic [ITEMS-1:0] item_first;
+  logic [ITEMS-1:0] item_last;
+  logic             slots_ok;
+
+  always_comb begin
+    item_valid = '0;
+    item_bank  = '0;
+    item_first = '0;
+    item_last  = '0;
+
+    item_valid[0] = u_ctrl.u_issue.head_valid_q;
+    item_bank[0]  = u_ctrl.u_issue.head_edge_q.bank;
+    item_first[0] = u_ctrl.u_issue.head_job_first_q;
+    item_last[0]  = u_ctrl.u_issue.head_job_last_q;
+    for (int age = 0; age < FETCH_DEPTH; age++) begin
+      logic [FETCH_PTR_W-1:0] entry;
+      entry               = u_ctrl.u_fetch.fifo_rd_ptr_q + FETCH_PTR_W'(age);
+      item_valid[1 + age] = FETCH_CNT_W'(age) < u_ctrl.u_fetch.fifo_count_q;
+      item_bank[1 + age]  = u_ctrl.u_fetch.fifo_q[entry].graph.bank;
+      item_first[1 + age] = u_ctrl.u_fetch.fifo_q[entry].side.job_first;
+      item_last[1 + age]  = u_ctrl.u_fetch.fifo_q[entry].side.job_last;
+    end
+    for (int stage = 0; stage < GRAPH_LAT; stage++) begin
+      int pos;
+      pos             = 1 + FETCH_DEPTH + (GRAPH_LAT - 1 - stage);
+      item_valid[pos] = u_ctrl.u_fetch.side_valid_q[stage];
+      item_bank[pos]  = g_graph.stages_bank[stage];
+      item_first[pos] = u_ctrl.u_fetch.side_q[stage].job_first;
+      item_last[pos]  = u_ctrl.u_fetch.side_q[stage].job_last;
+    end
+    item_valid[ITEMS-1] = u_ctrl.u_fetch.req_active_q;
+    item_bank[ITEMS-1]  = u_ctrl.u_fetch.req_bank_q;
+    item_first[ITEMS-1] = u_ctrl.u_fetch.req_side.job_first;
+
+    // the sequencer stays inside its job
+    slots_ok = !u_ctrl.u_fetch.req_active_q
+               || ((u_ctrl.u_fetch.req_index_q < u_ctrl.graph_ctrl_deg)
+                   && (u_ctrl.u_fetch.req_layer_q < u_ctrl.u_job.slot_m_q[u_ctrl.u_fetch.req_bank_q])
+                   && (u_ctrl.u_fetch.req_iter_q != '0)
+                   && (u_ctrl.u_fetch.req_iter_q
+                       <= u_ctrl.u_job.slot_max_iter_q[u_ctrl.u_fetch.req_bank_q]));
+    for (int b = 0; b < 2; b++) begin
+      logic running;
+      logic idle_slot;
+      logic older;
+      running   = (slot_state[b] == 3'd1) || (slot_state[b] == 3'd2);
+      idle_slot = (slot_state[b] == 3'd0) || (slot_state[b] == 3'd1) || (slot_state[b] == 3'd4);
+      if ((slot_state[b] > 3'd4) || (bank_held_q[b] != (slot_state[b] != SLOT_FREE))) slots_ok = 1'b0;
+      if (bank_held_q[b] && ((u_ctrl.u_job.slot_m_q[b] < LAYER_W'(M_MIN))
+                             || (u_ctrl.u_job.slot_max_iter_q[b] == '0))) begin
+        slots_ok = 1'b0;
+      end
+      if (idle_slot && ((pending_pad[b] != '0) || (edges_out[b] != '0) || (layers_out[b] != '0))) begin
+        slots_ok = 1'b0;
+      end
+      older = 1'b0;
+      for (int j = 0; j < ITEMS; j++) begin
+        if (item_valid[j] && (item_bank[j] == 1'(b))) begin
+          if (!running || !u_ctrl.u_fetch.req_started_q[b]) slots_ok = 1'b0;
+          if ((slot_state[b] == 3'd1) && !item_first[j] && !older) slots_ok = 1'b0;
+          if ((slot_state[b] == 3'd2) && item_first[j]) slots_ok = 1'b0;
+          for (int i = 0; i < j; i++) begin
+            if (item_valid[i] && (item_bank[i] == 1'(b)) && (item_last[i] || item_first[j])) begin
+              slots_ok = 1'b0;
+            end
+          end
+          older = 1'b1;
+        end
+      end
+    end
+  end
+
+  if (!GRAPH_REAL) begin : g_slots
+    always_comb begin
+      if (rst_n) f_slots : assert (slots_ok);
     end
   end
 
