@@ -26,6 +26,8 @@
 # abs_order_prove: job order, tags and busy.
 # abs_job_prove: bank slots, empty scoreboards at job start and end, egress
 # held, with the scoreboard and counters taken as proved.
+# abs_edge_prove: edge order, iterations and stops, with the bank slots also
+# taken as proved.
 # abs_cover: a whole good job reaches egress at step 32 (c_good_job_out).
 # real_ci: every check with the real table to depth 10, no whole job.
 
@@ -36,6 +38,7 @@ abs_sb_prove sb
 abs_count_prove sb
 abs_order_prove sb
 abs_job_prove sb
+abs_edge_prove sb
 abs_cover cover
 real_ci real bmc
 
@@ -62,13 +65,15 @@ cover: read_slang -DDZG_LDPC_ZMAX=4 -DFORMAL --top dzg_ldpc_ctrl_formal -G GRAPH
 sb: read_slang -DDZG_LDPC_ZMAX=4 -DFORMAL --top dzg_ldpc_ctrl_formal -G GRAPH_REAL=0 -G M_LIMIT=46 -G ITER_LIMIT=31 -G DEG_LIMIT=19 -G FLIGHT_DEPTH=64 -F ctrl_files.f
 real: read_slang -DDZG_LDPC_ZMAX=4 -DFORMAL --top dzg_ldpc_ctrl_formal -G GRAPH_REAL=1 -G M_LIMIT=4 -G ITER_LIMIT=1 -G FLIGHT_DEPTH=64 -F ctrl_files.f
 prep -top dzg_ldpc_ctrl_formal
-abs_deep: select -set keep c:f_good_iterations c:f_edge_order c:f_edge_last c:f_iterations_bounded c:f_job_whole_layers c:f_after_stop c:f_spec_* c:f_one_spec_layer c:f_verdict_* c:f_flight_room
+abs_deep: select -set keep c:f_good_iterations c:f_spec_* c:f_one_spec_layer c:f_verdict_* c:f_flight_room
 abs_deep: chformal -assert -remove @keep %n
 abs_sb_prove: select -set keep c:f_watch_* c:f_head_pending c:f_flight_* c:f_edges_limit c:f_edges_full_* c:f_cols_in_range c:f_fetch_*
 abs_count_prove: chformal -assert2assume c:f_issue_not_pending c:f_write_was_pending c:f_layer_last
 abs_count_prove: select -set keep c:f_issue_sets_pending c:f_write_clears_pending c:f_pending_count c:f_early_* c:f_edges_* c:f_layers_* c:f_flight_* c:f_last_pending c:f_bank_counts c:f_head_pending c:f_cols_in_range c:f_fetch_*
 abs_job_prove: chformal -assert2assume c:f_issue_not_pending c:f_write_was_pending c:f_layer_last c:f_bank_counts c:f_last_pending
 abs_job_prove: select -set keep c:f_start_empty c:f_accept_free c:f_good_job_drained c:f_egress_hold c:*f_slots c:f_order_shadow c:f_fetch_*
+abs_edge_prove: chformal -assert2assume c:f_issue_not_pending c:f_write_was_pending c:f_layer_last c:f_issued_pending c:f_bank_counts c:f_last_pending c:*f_slots
+abs_edge_prove: select -set keep c:f_edge_order c:f_edge_last c:f_iterations_bounded c:f_job_whole_layers c:f_after_stop c:*f_chain* c:f_fetch_*
 abs_order_prove: select -set keep c:f_egress_order c:f_shadow_room c:f_busy c:f_rejected_fields c:f_order_shadow
 sb: chformal -assert -remove @keep %n
 # Covers beyond one job need more than 33 steps. A verdict never comes ahead

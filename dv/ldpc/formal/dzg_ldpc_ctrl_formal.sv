@@ -244,10 +244,12 @@ module dzg_ldpc_ctrl_formal
   if (GRAPH_REAL) begin : g_graph
     logic [GRAPH_LAT-1:0] stages_valid;
     logic [GRAPH_LAT-1:0] stages_bank;
+    ldpc_edge_t [GRAPH_LAT-1:0] stages_edge;
     logic                 stages_cols_ok;
 
     assign stages_valid   = '1;
     assign stages_bank    = '0;
+    assign stages_edge    = '0;
     assign stages_cols_ok = 1'b1;
 
     dzg_ldpc_graph u_graph (
@@ -270,10 +272,12 @@ module dzg_ldpc_ctrl_formal
     ldpc_edge_t                 lookup;
     logic       [GRAPH_LAT-1:0] stages_valid;
     logic       [GRAPH_LAT-1:0] stages_bank;
+    ldpc_edge_t [GRAPH_LAT-1:0] stages_edge;
     logic                       stages_cols_ok;
 
     always_comb begin
       stages_valid   = valid_q;
+      stages_edge    = edge_q;
       stages_cols_ok = 1'b1;
       for (int stage = 0; stage < GRAPH_LAT; stage++) begin
         stages_bank[stage] = edge_q[stage].bank;
@@ -818,6 +822,8 @@ module dzg_ldpc_ctrl_formal
   logic                     watch_held_ok;
   logic                     watch_issue_ok;
   logic                     watch_write_ok;
+  logic                     watch_issued_ok;
+  logic                     issued_pending_ok;
 
   always_ff @(posedge clk) begin
     if (formal_first) begin
@@ -838,6 +844,16 @@ module dzg_ldpc_ctrl_formal
                        && (ctrl_appmem_rd_col == watch_col_q) && watch_pending);
     watch_write_ok = !(cnu_ctrl_write_valid && (cnu_ctrl_write.bank == watch_bank_q)
                        && (cnu_ctrl_write.col == watch_col_q) && !watch_pending);
+    watch_issued_ok = !(u_ctrl.u_issue.shift_valid_q && (u_ctrl.u_issue.edge_e1_q.bank == watch_bank_q)
+                        && (u_ctrl.u_issue.edge_e1_q.col == watch_col_q) && !watch_pending)
+                      && !(u_ctrl.u_issue.cnu_valid_q && (u_ctrl.u_issue.edge_e2_q.bank == watch_bank_q)
+                           && (u_ctrl.u_issue.edge_e2_q.col == watch_col_q) && !watch_pending);
+
+    // the same for every column, which the watched column stands for
+    issued_pending_ok = !(u_ctrl.u_issue.shift_valid_q
+                          && !pending_pad[u_ctrl.u_issue.edge_e1_q.bank][u_ctrl.u_issue.edge_e1_q.col])
+                        && !(u_ctrl.u_issue.cnu_valid_q
+                             && !pending_pad[u_ctrl.u_issue.edge_e2_q.bank][u_ctrl.u_issue.edge_e2_q.col]);
   end
 
   // Columns held by the last edge of a layer, set at issue and cleared by the
@@ -1012,6 +1028,298 @@ module dzg_ldpc_ctrl_formal
     end
   end
 
+  // Edge sequence from the request sequencer to E2
+  //
+  // Every edge carries its iteration in a harness copy that travels beside
+  // it. Adjacent edges of one bank follow each other in the job's order, the
+  // oldest edge is the one the E2 sequence expects, and after a stop the
+  // oldest edge still to issue opens a job.
+  localparam int CHAIN      = 2 + ITEMS;
+  localparam int CHAIN_HEAD = 2;
+
+  typedef struct packed {
+    logic               valid;
+    logic               bank;
+    logic [LAYER_W-1:0] layer;
+    logic [ EDGE_W-1:0] index;
+    logic               first;
+    logic               last;
+    logic               first_iter;
+    logic [ ITER_W-1:0] iter;
+    logic               side;
+    logic               job_first;
+    logic               job_last;
+    logic               iter_end;
+  } link_t;
+
+  logic [GRAPH_LAT-1:0][ITER_W-1:0]   iter_stage_q;
+  logic [FETCH_DEPTH-1:0][ITER_W-1:0] iter_fifo_q;
+  logic [ITER_W-1:0]                  iter_head_q;
+  logic [ITER_W-1:0]                  iter_e1_q;
+  logic [ITER_W-1:0]                  iter_e2_q;
+
+  // The job behind E2 is closed once its last edge passed E2 or it stopped
+  logic closed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= 1'b1;
+    end else if (u_ctrl.issue_job_flush
+                 || (ctrl_cnu_valid && e2_layer_end && (ctrl_cnu_edge.layer == e2_m - 1'b1)
+                     && (iter_e2_q == job_max_iter_q[ctrl_cnu_edge.bank]))) begin
+      closed_q <= 1'b1;
+    end else if (ctrl_cnu_valid && e2_job_first) begin
+      closed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    iter_stage_q <= {iter_stage_q[GRAPH_LAT-2:0], u_ctrl.u_fetch.req_iter_q};
+    if (u_ctrl.u_fetch.fifo_push) begin
+      iter_fifo_q[u_ctrl.u_fetch.fifo_wr_ptr_q] <= iter_stage_q[GRAPH_LAT-1];
+    end
+    if (u_ctrl.u_issue.head_load) iter_head_q <= iter_fifo_q[u_ctrl.u_fetch.fifo_rd_ptr_q];
+    if (ctrl_appmem_rd_valid) iter_e1_q <= iter_head_q;
+    if (u_ctrl.u_issue.shift_valid_q) iter_e2_q <= iter_e1_q;
+  end
+
+  function automatic link_t link_of(input logic valid, input ldpc_edge_t edge_in,
+                                    input logic [ITER_W-1:0] iter, input logic side,
+                                    input logic job_first, input logic job_last,
+                                    input logic iter_end);
+    link_t link;
+    link.valid      = valid;
+    link.bank       = edge_in.bank;
+    link.layer      = edge_in.layer;
+    link.index      = edge_in.index;
+    link.first      = edge_in.first;
+    link.last       = edge_in.last;
+    link.first_iter = edge_in.first_iter;
+    link.iter       = iter;
+    link.side       = side;
+    link.job_first  = job_first;
+    link.job_last   = job_last;
+    link.iter_end   = iter_end;
+    return link;
+  endfunction
+
+  link_t [CHAIN-1:0] chain;
+  logic              chain_ok;
+  logic [8:0]        chain_fail;
+  logic              chain_seq_ok;
+  logic              chain_stop_ok;
+  logic              chain_mode_ok;
+
+  always_comb begin
+    ldpc_edge_t req_edge;
+
+    chain    = '0;
+    chain[0] = link_of(u_ctrl.u_issue.cnu_valid_q, u_ctrl.u_issue.edge_e2_q, iter_e2_q,
+                       1'b0, 1'b0, 1'b0, 1'b0);
+    chain[1] = link_of(u_ctrl.u_issue.shift_valid_q, u_ctrl.u_issue.edge_e1_q, iter_e1_q,
+                       1'b0, 1'b0, 1'b0, 1'b0);
+    chain[2] = link_of(u_ctrl.u_issue.head_valid_q, u_ctrl.u_issue.head_edge_q, iter_head_q,
+                       1'b1, u_ctrl.u_issue.head_job_first_q, u_ctrl.u_issue.head_job_last_q,
+                       u_ctrl.u_issue.head_iter_end_q);
+    for (int age = 0; age < FETCH_DEPTH; age++) begin
+      logic [FETCH_PTR_W-1:0] entry;
+      entry          = u_ctrl.u_fetch.fifo_rd_ptr_q + FETCH_PTR_W'(age);
+      chain[3 + age] = link_of(FETCH_CNT_W'(age) < u_ctrl.u_fetch.fifo_count_q,
+                               u_ctrl.u_fetch.fifo_q[entry].graph, iter_fifo_q[entry], 1'b1,
+                               u_ctrl.u_fetch.fifo_q[entry].side.job_first,
+                               u_ctrl.u_fetch.fifo_q[entry].side.job_last,
+                               u_ctrl.u_fetch.fifo_q[entry].side.iter_end);
+    end
+    for (int stage = 0; stage < GRAPH_LAT; stage++) begin
+      int pos;
+      pos        = 3 + FETCH_DEPTH + (GRAPH_LAT - 1 - stage);
+      chain[pos] = link_of(u_ctrl.u_fetch.side_valid_q[stage], g_graph.stages_edge[stage],
+                           iter_stage_q[stage], 1'b1, u_ctrl.u_fetch.side_q[stage].job_first,
+                           u_ctrl.u_fetch.side_q[stage].job_last,
+                           u_ctrl.u_fetch.side_q[stage].iter_end);
+    end
+    req_edge       = u_ctrl.ctrl_graph_edge;
+    req_edge.last  = u_ctrl.u_fetch.req_layer_end;
+    chain[CHAIN-1] = link_of(u_ctrl.u_fetch.req_active_q, req_edge, u_ctrl.u_fetch.req_iter_q,
+                             1'b1, u_ctrl.u_fetch.req_side.job_first,
+                             u_ctrl.u_fetch.req_side.job_last, u_ctrl.u_fetch.req_side.iter_end);
+
+    chain_fail = '0;
+    for (int i = 0; i < CHAIN; i++) begin
+      logic [LAYER_W-1:0] m;
+      logic [ ITER_W-1:0] top;
+      logic [ EDGE_W-1:0] deg;
+      logic               layer_end;
+      logic               job_end;
+      logic               found;
+      m         = u_ctrl.u_job.slot_m_q[chain[i].bank];
+      top       = u_ctrl.u_job.slot_max_iter_q[chain[i].bank];
+      deg       = deg_of(u_ctrl.u_job.slot_bg_q[chain[i].bank], chain[i].layer);
+      layer_end = chain[i].last && (chain[i].layer == m - 1'b1);
+      job_end   = layer_end && (chain[i].iter == top);
+      if (chain[i].valid) begin
+        if ((chain[i].layer >= m) || (chain[i].index >= deg)
+            || (chain[i].last != (chain[i].index == deg - 1'b1))
+            || (chain[i].first != (chain[i].index == '0)) || (chain[i].iter == '0)
+            || (chain[i].iter > top) || (chain[i].first_iter != (chain[i].iter == ITER_W'(1)))) begin
+          chain_fail[0] = 1'b1;
+        end
+        if (chain[i].side
+            && ((chain[i].job_first != ((chain[i].iter == ITER_W'(1)) && (chain[i].layer == '0)
+                                        && (chain[i].index == '0)))
+                || (chain[i].job_last != job_end)
+                || (chain[i].iter_end != (layer_end && !job_end
+                                          && u_ctrl.u_job.slot_stop_q[chain[i].bank])))) begin
+          chain_fail[1] = 1'b1;
+        end
+      end
+      found = 1'b0;
+      for (int j = i + 1; j < CHAIN; j++) begin
+        if (chain[i].valid && chain[j].valid && !found) begin
+          found = 1'b1;
+          if (chain[j].bank == chain[i].bank) begin
+            if (job_end) chain_fail[2] = 1'b1;
+            else if (!chain[i].last) begin
+              if ((chain[j].layer != chain[i].layer) || (chain[j].index != chain[i].index + 1'b1)
+                  || (chain[j].iter != chain[i].iter)) chain_fail[3] = 1'b1;
+            end else if (!layer_end) begin
+              if ((chain[j].layer != chain[i].layer + 1'b1) || (chain[j].index != '0)
+                  || (chain[j].iter != chain[i].iter)) chain_fail[4] = 1'b1;
+            end else begin
+              if ((chain[j].layer != '0) || (chain[j].index != '0)
+                  || (chain[j].iter != chain[i].iter + 1'b1)) chain_fail[5] = 1'b1;
+            end
+          end else if (!((chain[j].iter == ITER_W'(1)) && (chain[j].layer == '0)
+                         && (chain[j].index == '0))
+                       || !(job_end || (closed_q && (i < CHAIN_HEAD) && chain[i].last))) begin
+            // the next job opens at its first edge, after a job end or after
+            // the last issued layer of a stopped job
+            chain_fail[6] = 1'b1;
+          end
+        end
+      end
+      // the youngest edge ends its job, or a stopped job's last issued layer
+      if (chain[i].valid && !found && (i != CHAIN - 1) && !job_end
+          && !(closed_q && (i < CHAIN_HEAD) && chain[i].last)) begin
+        chain_fail[7] = 1'b1;
+      end
+    end
+
+    // the oldest edge against the E2 sequence, and the first edge after a stop
+    chain_seq_ok  = !seq_started_q || (closed_q && (seq_index_q == '0));
+    chain_stop_ok = 1'b1;
+    begin
+      logic found;
+      logic found_side;
+      logic issued_first;
+      issued_first = 1'b0;
+      for (int i = 0; i < CHAIN_HEAD; i++) begin
+        if (chain[i].valid && (chain[i].iter == ITER_W'(1)) && (chain[i].layer == '0)
+            && (chain[i].index == '0)) begin
+          issued_first = 1'b1;
+        end
+      end
+      found      = 1'b0;
+      found_side = 1'b0;
+      for (int i = 0; i < CHAIN; i++) begin
+        if (chain[i].valid && !found) begin
+          found = 1'b1;
+          if (!((chain[i].iter == ITER_W'(1)) && (chain[i].layer == '0) && (chain[i].index == '0))) begin
+            chain_seq_ok = seq_started_q && (seq_bank_q == chain[i].bank)
+                           && !(closed_q && (i >= CHAIN_HEAD))
+                           && (seq_layer_q == chain[i].layer) && (seq_index_q == chain[i].index)
+                           && (seq_iter_q == chain[i].iter);
+          end else begin
+            chain_seq_ok = !seq_started_q || (closed_q && (seq_index_q == '0));
+          end
+        end
+        if (chain[i].valid && chain[i].side && !found_side) begin
+          found_side = 1'b1;
+          if ((seq_stopped_q || (closed_q && !issued_first)) && !chain[i].job_first) begin
+            chain_stop_ok = 1'b0;
+          end
+        end
+      end
+    end
+    // Position after the last issued edge, against the issue mode: a
+    // verdict is awaited at an iteration start or after the speculative
+    // layer, which is issued whole.
+    begin
+      link_t              tail;
+      logic               have_tail;
+      logic [LAYER_W-1:0] next_layer;
+      logic [ EDGE_W-1:0] next_index;
+      logic               in_spec;
+      logic               at_start;
+      logic               after_spec;
+      logic tail_bank;
+      logic tail_first;
+      logic [ITER_W-1:0] next_iter;
+      have_tail = 1'b1;
+      tail      = '0;
+      if (chain[1].valid) tail = chain[1];
+      else if (chain[0].valid) tail = chain[0];
+      else have_tail = 1'b0;
+      tail_bank  = have_tail ? tail.bank : seq_bank_q;
+      tail_first = have_tail ? tail.first_iter : (seq_iter_q == ITER_W'(1));
+      next_iter = tail.iter;
+      if (!have_tail) begin
+        next_layer = seq_started_q ? seq_layer_q : '0;
+        next_index = seq_started_q ? seq_index_q : '0;
+        next_iter  = seq_iter_q;
+      end else if (!tail.last) begin
+        next_layer = tail.layer;
+        next_index = tail.index + 1'b1;
+      end else if (tail.layer != u_ctrl.u_job.slot_m_q[tail.bank] - 1'b1) begin
+        next_layer = tail.layer + 1'b1;
+        next_index = '0;
+      end else begin
+        next_layer = '0;
+        next_index = '0;
+        next_iter  = tail.iter + 1'b1;
+      end
+      in_spec    = (next_layer == '0) && (next_index != '0);
+      at_start   = (next_layer == '0) && (next_index == '0);
+      after_spec = (next_layer == LAYER_W'(1)) && (next_index == '0);
+      chain_mode_ok = (u_ctrl.u_issue.mode_q != 2'd3)
+                      && !((u_ctrl.u_issue.mode_q == 2'd2) && !u_ctrl.u_issue.spec_active_q)
+                      && !(u_ctrl.u_issue.spec_done_q
+                           && (u_ctrl.u_issue.spec_active_q || (u_ctrl.u_issue.mode_q != 2'd1)))
+                      && !(u_ctrl.u_issue.spec_active_q && !in_spec)
+                      && !((u_ctrl.u_issue.mode_q == 2'd1) && !u_ctrl.u_issue.spec_active_q
+                           && !u_ctrl.u_issue.spec_done_q && !at_start)
+                      && !(u_ctrl.u_issue.spec_done_q && !after_spec)
+                      && !((u_ctrl.u_issue.mode_q != 2'd0)
+                           && (closed_q || (tail_bank != u_ctrl.u_issue.await_bank_q)))
+                      && !((u_ctrl.u_issue.spec_active_q || u_ctrl.u_issue.spec_done_q)
+                           && tail_first)
+                      && !((u_ctrl.u_issue.mode_q != 2'd0)
+                           && ((!have_tail && !seq_started_q) || (slot_state[tail_bank] != 3'd2)
+                               || !u_ctrl.u_job.slot_stop_q[tail_bank] || (next_iter < ITER_W'(2))
+                               || (next_iter > u_ctrl.u_job.slot_max_iter_q[tail_bank])));
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (bank_held_q[b] && ((job_bg_q[b] != u_ctrl.u_job.slot_bg_q[b])
+                             || (job_m_q[b] != u_ctrl.u_job.slot_m_q[b])
+                             || (job_max_iter_q[b] != u_ctrl.u_job.slot_max_iter_q[b])
+                             || (job_stop_q[b] != u_ctrl.u_job.slot_stop_q[b]))) begin
+        chain_fail[8] = 1'b1;
+      end
+    end
+    chain_ok = chain_fail == '0;
+  end
+
+  if (!GRAPH_REAL) begin : g_chain
+    always_comb begin
+      if (rst_n) begin
+        f_chain : assert (chain_ok);
+        f_chain_seq : assert (chain_seq_ok);
+        f_chain_stop : assert (chain_stop_ok);
+        f_chain_mode : assert (chain_mode_ok);
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       f_head_pending : assert (head_pending_ok);
@@ -1030,6 +1338,8 @@ module dzg_ldpc_ctrl_formal
       f_watch_held : assert (watch_held_ok);
       f_watch_issue : assert (watch_issue_ok);
       f_watch_write : assert (watch_write_ok);
+      f_watch_issued : assert (watch_issued_ok);
+      f_issued_pending : assert (issued_pending_ok);
       f_watch_last : assert (watch_last_ok);
       f_layer_last : assert (layer_last_ok);
       f_last_pending : assert (last_pending_ok);
