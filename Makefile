@@ -250,7 +250,7 @@ ldpc-formal:
 
 # short bounded runs of both harnesses
 ldpc-formal-ci:
-	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/ctrl dv/ldpc/formal/ctrl.sby abs_ci abs_sb_prove abs_count_prove abs_order_prove abs_job_prove
+	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/ctrl dv/ldpc/formal/ctrl.sby abs_ci ci_sb_prove ci_count_prove ci_order_prove ci_job_prove ci_edge_prove
 	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/cnu dv/ldpc/formal/cnu.sby bmc_ci
 
 ldpc-mutants:

@@ -1050,6 +1050,7 @@ module dzg_ldpc_ctrl_formal
     logic               job_first;
     logic               job_last;
     logic               iter_end;
+    logic               spec;
   } link_t;
 
   logic [GRAPH_LAT-1:0][ITER_W-1:0]   iter_stage_q;
@@ -1100,6 +1101,7 @@ module dzg_ldpc_ctrl_formal
     link.job_first  = job_first;
     link.job_last   = job_last;
     link.iter_end   = iter_end;
+    link.spec       = !side && edge_in.spec;
     return link;
   endfunction
 
@@ -1109,6 +1111,8 @@ module dzg_ldpc_ctrl_formal
   logic              chain_seq_ok;
   logic              chain_stop_ok;
   logic              chain_mode_ok;
+  logic              chain_spec_ok;
+  logic [8:0]        spec_fail;
 
   always_comb begin
     ldpc_edge_t req_edge;
@@ -1252,11 +1256,15 @@ module dzg_ldpc_ctrl_formal
       logic               in_spec;
       logic               at_start;
       logic               after_spec;
-      logic tail_bank;
-      logic tail_first;
-      logic [ITER_W-1:0] next_iter;
-      have_tail = 1'b1;
-      tail      = '0;
+      logic               tail_bank;
+      logic               tail_first;
+      logic               tail_spec;
+      logic [        1:0] spec_first;
+      logic               spec_live;
+      logic [ ITER_W-1:0] next_iter;
+      have_tail     = 1'b1;
+      tail          = '0;
+      spec_fail     = '0;
       if (chain[1].valid) tail = chain[1];
       else if (chain[0].valid) tail = chain[0];
       else have_tail = 1'b0;
@@ -1297,6 +1305,45 @@ module dzg_ldpc_ctrl_formal
                            && ((!have_tail && !seq_started_q) || (slot_state[tail_bank] != 3'd2)
                                || !u_ctrl.u_job.slot_stop_q[tail_bank] || (next_iter < ITER_W'(2))
                                || (next_iter > u_ctrl.u_job.slot_max_iter_q[tail_bank])));
+
+      // Speculative marks: layer 0 of a later iteration of a stop job, equal
+      // along a layer, and one speculative layer alive from its issue to its
+      // verdict pulse.
+      tail_spec  = have_tail ? tail.spec : spec_open_q;
+      spec_first = 2'd0;
+      for (int i = 0; i < CHAIN_HEAD; i++) begin
+        if (chain[i].valid && chain[i].spec) begin
+          if (chain[i].first) spec_first = spec_first + 2'd1;
+          if ((chain[i].layer != '0) || (chain[i].iter < ITER_W'(2))
+              || !u_ctrl.u_job.slot_stop_q[chain[i].bank]) begin
+            spec_fail[0] = 1'b1;
+          end
+        end
+      end
+      if (chain[0].valid && chain[1].valid && !chain[1].first && (chain[0].spec != chain[1].spec)) begin
+        spec_fail[1] = 1'b1;
+      end
+      if (chain[0].valid && !chain[0].first && (chain[0].spec != spec_open_q)) spec_fail[2] = 1'b1;
+      if (!chain[0].valid && chain[1].valid && !chain[1].first && (chain[1].spec != spec_open_q)) begin
+        spec_fail[3] = 1'b1;
+      end
+      if (spec_open_q && !(seq_started_q && (seq_layer_q == '0) && (seq_index_q != '0))) begin
+        spec_fail[4] = 1'b1;
+      end
+      if ((next_index != '0) && (tail_spec != u_ctrl.u_issue.spec_active_q)) spec_fail[5] = 1'b1;
+      if (u_ctrl.u_issue.spec_active_q && !u_ctrl.u_job.slot_stop_q[tail_bank]) spec_fail[6] = 1'b1;
+      spec_live = ((u_ctrl.u_issue.mode_q == 2'd1)
+                   && (u_ctrl.u_issue.spec_active_q || u_ctrl.u_issue.spec_done_q))
+                  || (u_ctrl.u_issue.mode_q == 2'd2) || u_ctrl.u_issue.pulse_pending_q;
+      if ((32'(spec_outstanding_q) + 32'(spec_first) > 1)
+          || (spec_live != ((spec_outstanding_q != '0) || (spec_first != '0)))) begin
+        spec_fail[7] = 1'b1;
+      end
+      if ((u_ctrl.u_issue.pulse_pending_q && (u_ctrl.u_issue.mode_q == 2'd1))
+          || (!u_ctrl.u_issue.pulse_pending_q && (u_ctrl.u_issue.mode_q == 2'd2))) begin
+        spec_fail[8] = 1'b1;
+      end
+      chain_spec_ok = spec_fail == '0;
     end
     for (int b = 0; b < 2; b++) begin
       if (bank_held_q[b] && ((job_bg_q[b] != u_ctrl.u_job.slot_bg_q[b])
@@ -1316,6 +1363,7 @@ module dzg_ldpc_ctrl_formal
         f_chain_seq : assert (chain_seq_ok);
         f_chain_stop : assert (chain_stop_ok);
         f_chain_mode : assert (chain_mode_ok);
+        f_chain_spec : assert (chain_spec_ok);
       end
     end
   end
