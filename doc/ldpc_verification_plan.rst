@@ -284,32 +284,126 @@ later than the verdict is registered.
 
 ``dv/ldpc/formal`` holds two SymbiYosys harnesses at Z_MAX = 4. The control
 harness wraps dzg_ldpc_ctrl with an abstract graph (or the real table) and an
-abstract check-node unit that returns write and layer events in issue order
-at the times the architecture allows. Its properties are the scoreboard rule,
-empty scoreboards at job start, each edge issued and written or dropped once
-per iteration, the in-flight limits, the early APP read and record tag, and
-job order with tags. The check-node harness drives the whole dzg_ldpc_cnu
-from an abstract issuer within the control unit's limits and checks that the
-V2C FIFO never overflows or underflows, the record queue and write buffer
-bounds, and the path of one chosen edge from E2 to its write event. The
-following table lists the tasks, all bounded.
+abstract check-node unit that returns write and layer events in issue order,
+each at least 4 cycles after its layer's last edge left E2 and with any stall
+after that, so no control property depends on the pipeline latency. Its
+properties are the scoreboard rule, empty scoreboards at job start, each edge
+issued and written or dropped once per iteration, the in-flight limits, the
+early APP read and record tag, and job order with tags. The check-node
+harness drives the whole dzg_ldpc_cnu from an abstract issuer within the
+control unit's limits and checks that the V2C FIFO never overflows or
+underflows, the record queue and write buffer bounds, and the path of one
+chosen edge from E2 to its write event. The following table lists the tasks.
 
-==================  ====================  =====  ======================================
-Task                Engine                Depth  Scope
-==================  ====================  =====  ======================================
-ctrl ``abs_ci``     smtbmc bitwuzla       12     Every property, in ``make ldpc-formal-ci``
-cnu ``bmc_ci``      smtbmc bitwuzla       14     Every property, in ``make ldpc-formal-ci``
-ctrl ``abs_bmc``    abc bmc3              16     Every property, in ``make ldpc-formal``
-ctrl ``real_ci``    smtbmc bitwuzla       10     The real graph table, in ``make ldpc-formal``
-cnu ``bmc_full``    smtbmc bitwuzla       23     Every property, in ``make ldpc-formal``
-ctrl ``abs_cover``  smtbmc yices          33     Covers: a whole good job reaches egress at step 32
-==================  ====================  =====  ======================================
+=========================  ====================  =====  ==========================================
+Task                       Engine                Depth  Scope
+=========================  ====================  =====  ==========================================
+ctrl ``abs_ci``            smtbmc bitwuzla       12     Every property, in ``make ldpc-formal-ci``
+ctrl ``ci_*_prove``        smtbmc bitwuzla       1      Five inductions at the sizes of ``abs_ci``,
+                                                        in ``make ldpc-formal-ci``
+cnu ``bmc_ci``             smtbmc bitwuzla       14     Every property, in ``make ldpc-formal-ci``
+ctrl ``abs_*_prove``       smtbmc bitwuzla       1      Five inductions at every size, in
+                                                        ``make ldpc-formal``
+ctrl ``abs_deep``          abc bmc3              33     The properties left bounded, one whole job,
+                                                        in ``make ldpc-formal``
+ctrl ``real_ci``           smtbmc bitwuzla       10     The real graph table, in ``make ldpc-formal``
+cnu ``bmc_full``           smtbmc bitwuzla       23     Every property, in ``make ldpc-formal``
+ctrl ``abs_cover``         smtbmc yices          33     Covers: a whole good job reaches egress at
+                                                        step 32
+=========================  ====================  =====  ==========================================
 
-None of these depths carries a whole job, which needs 32 steps in the
-control harness. One-induction of the scoreboard group with helper
-invariants, and PDR of both harnesses, stayed undecided after 5 to 20
-minutes, so no property is proved unbounded. Every property is also a
-concurrent assertion in the checkers run in simulation.
+5.1 Control proofs
+------------------
+
+The ``abs_*_prove`` tasks run at every M up to 46, max_iter up to 31 and
+degree from 3 to 19, the ``ci_*_prove`` tasks at M up to 4, max_iter up to 2
+and degree up to 4. Both have 64 edges in the abstract check-node unit, so
+the edge limit and not the harness bounds the edges in flight. Each task
+closes by 1-induction with helper invariants that are assertions of the
+harness, and a later task takes the properties of an earlier one as proved.
+Each group of the following table is proved by ``abs_<group>_prove`` and by
+``ci_<group>_prove``. The table gives the helper invariants of each group.
+
+==================  ============================================================
+Group               Helper invariants
+==================  ============================================================
+``sb``              One watched column, free but fixed over the trace, stands for
+                    every column. Its pending bit is set exactly when one edge at
+                    E1, at E2 or in the check-node unit holds it, and a harness
+                    bit tells whether that edge is the last of its layer
+``count``           Each bank's edges and layers out equal the count of its
+                    pending and last-edge bits, summed by a balanced adder tree
+``order``           The job order queue equals the harness copy of every accepted
+                    descriptor
+``job``             A bank has edges between the request sequencer and the head
+                    only while its slot waits or runs, its oldest edge opens the
+                    job and nothing follows its last
+``edge``            Every edge from the request sequencer to E2 carries its
+                    iteration in a harness copy. Adjacent edges of a bank follow
+                    the job's order, a new job opens at its first edge after a
+                    job end or a stop, the oldest edge is the one the E2 sequence
+                    expects, the issue mode and the speculative marks match the
+                    position after the last issued edge, and one speculative
+                    layer is alive from its issue to its verdict pulse
+==================  ============================================================
+
+The following table gives the result of each property of the control
+harness.
+
+=============================  ===================================  ======================
+Properties                     Rule                                 Result
+=============================  ===================================  ======================
+``f_issue_not_pending``,       No read of a pending column, no      Unbounded
+``f_write_was_pending``,       write of a free one, pending set by  (``sb``, ``count``)
+``f_issue_sets_pending``,      the issue and cleared by the write,
+``f_write_clears_pending``,    one pending bit per edge in flight
+``f_pending_count``
+``f_early_read``,              The APP read requested a cycle       Unbounded
+``f_early_read_free``,         ahead of the issue, on a free        (``count``)
+``f_early_tag``                column, and the early record tag
+``f_edges_limit``,             At most 64 edges and 3 layers in     Unbounded
+``f_layers_limit``,            flight, per-bank counts add up, no   (``sb``, ``count``)
+``f_edges_per_bank``,          issue at the edge limit
+``f_layers_per_bank``,
+``f_edges_full_holds``
+``f_start_empty``,             Scoreboard and counts of a bank      Unbounded
+``f_accept_free``,             empty at accept, job start and job   (``job``)
+``f_good_job_drained``,        end, job end held until taken
+``f_egress_hold``
+``f_egress_order``,            Jobs and tags to egress in accept    Unbounded
+``f_shadow_room``,             order, no fields on rejected jobs,   (``order``)
+``f_rejected_fields``,         busy while a job is held
+``f_busy``
+``f_edge_order``,              Each layer's edges once per          Unbounded
+``f_edge_last``,               iteration in order, first and last   (``edge``)
+``f_iterations_bounded``,      flags, at most max_iter iterations,
+``f_job_whole_layers``,        whole layers, nothing after a stop
+``f_after_stop``
+``f_spec_layer0``,             Speculative layer 0 only, whole,     Unbounded
+``f_spec_whole_layer``,        one at a time, and one verdict       (``edge``)
+``f_one_spec_layer``,          pulse for it after its last edge
+``f_verdict_for_spec``,
+``f_verdict_after_layer``
+``f_good_iterations``          Iterations of a good job from 1 to   Bounded, 33 steps
+                               max_iter                             (``abs_deep``)
+=============================  ===================================  ======================
+
+``f_good_iterations`` needs the verdict count of a bank tied to the
+iterations issued, and no such invariant is written yet. Depth 33 carries one
+whole job, which reaches egress at step 32 at the earliest. ``f_flight_room``
+is proved with 64 entries and is checked by ``abs_deep`` for the 16 entries
+of the bounded tasks.
+
+The order of a stop verdict ahead of the speculative layer's first edge
+(``c_verdict_first``) is left out of the cover task. While write and layer
+events keep issue order, the last write of an iteration leaves the bank's
+scoreboard empty and the edge FIFO holds the speculative layer's first edge
+by then, so that edge issues no later than the verdict. The unit test
+``ctrl_verdict_first`` reaches the order with a check-node model that sends
+the layer event of an iteration's last layer ahead of its writes.
+
+Every property is also a concurrent assertion in the checkers run in
+simulation, and the ctrl checker repeats the cheap helper invariants.
 
 6. Mutants
 ==========
