@@ -275,9 +275,11 @@ soft reset and both hard-bit halves full. Exclusions are listed with their
 reasons in ``dv/coverage/ldpc_exclusions.txt``. The run fails below 90% of
 lines or branches or with a cover point not hit.
 
-A verdict that arrives before the speculative layer's first edge issues has
-no cover point, because the last write of an iteration releases that edge no
-later than the verdict is registered.
+A verdict that arrives before the speculative layer's first edge issues is
+not a cover point of the top level, because the last write of an iteration
+releases that edge no later than the verdict is registered. The checker's
+cover point ``c_verdict_first`` is hit by the ctrl unit test
+``ctrl_verdict_first`` (section 5).
 
 5. Formal
 =========
