@@ -6,7 +6,13 @@ The plan of the LDPC decoder was reviewed before design work by reviewers who
 had no part in it and worked concrete cases through it (findings L1 to L8).
 The detailed microarchitecture of the architecture document, with its stage
 table and timing rules, was reviewed the same way by a reviewer with no part
-in it (findings R1 to R4). Each finding below was shown with a failing case,
+in it (findings R1 to R4). The punctured columns read as zero from a flag
+per bank (architecture, section 4), which replaced their zero writes, were
+reviewed the same way before the change landed (findings P1 and P2). The
+reviewer found no case of a wrong read, output bit or stop decision, and both
+findings concern the verification around the change. The retiming of the
+check-node unit for the full size kept the stage table, and was not reviewed
+again. Each finding below was shown with a failing case,
 and the design was changed as stated. The last column
 names the test, assertion or run that covers the case. A test named there
 that does not pass, or does not exist yet, is listed among the known issues
@@ -143,3 +149,19 @@ The following table lists the findings.
        that number not zero, and a soft reset adds the jobs it drops to
        JOBS_ABORTED.
      - test ``regs_access`` and the soft-reset tests
+   * - P1
+     - The zero-column writes of ingress left the design, and with them the
+       line of mutant M28. The mutant table then held 29 rows that could run
+       and still listed M28 as killed.
+     - minor
+     - M28 left the table with a note, and M32, the first control row of a
+       third draw, took its place.
+     - ``make ldpc-mutants`` (M32 killed)
+   * - P2
+     - Test ``input_rate_sizes`` at Z_MAX = 96: the first job after a block
+       reset was charged for the cycles before the input port may take a
+       beat, and read 986.4 per mille against a minimum of 990.
+     - minor
+     - The rate count starts at the first edge at which the input port can
+       take a beat after reset, as the interface specification states it.
+     - test ``input_rate_sizes``, and the reset tests that check that edge

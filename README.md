@@ -9,8 +9,10 @@ SystemVerilog for one 384 MHz clock in ASAP7.
 
 The test command is `make ci`, which runs the checks of both blocks (the
 turbo decoder's under Running below, the LDPC decoder's as `ldpc-ci`). The
-tools behind each step, and their versions, are listed in
-`tools/README.rst`, and their command lines live in `tools/`.
+turbo decoder's addressing proof, which is single-threaded and the longest
+step, runs beside the other checks, which run one after another. The tools
+behind each step, and their versions, are listed in `tools/README.rst`, and
+their command lines live in `tools/`.
 
 ## Turbo decoder
 
