@@ -240,7 +240,7 @@ ldpc-coverage:
 
 LDPC_FORMAL_BUILD := $(BUILD)/ldpc-formal
 LDPC_CTRL_TASKS   := abs_sb_prove abs_count_prove abs_order_prove abs_job_prove abs_edge_prove abs_deep real_ci abs_cover
-LDPC_CNU_TASKS    := bmc_full
+LDPC_CNU_TASKS    := prove bmc_job
 
 .PHONY: ldpc-formal ldpc-formal-ci
 
@@ -248,10 +248,10 @@ ldpc-formal:
 	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/ctrl dv/ldpc/formal/ctrl.sby $(LDPC_CTRL_TASKS)
 	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/cnu dv/ldpc/formal/cnu.sby $(LDPC_CNU_TASKS)
 
-# short bounded runs of both harnesses
+# short bounded runs of both harnesses, and the cnu induction
 ldpc-formal-ci:
 	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/ctrl dv/ldpc/formal/ctrl.sby abs_ci ci_sb_prove ci_count_prove ci_order_prove ci_job_prove ci_edge_prove
-	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/cnu dv/ldpc/formal/cnu.sby bmc_ci
+	$(FORMAL_SBY) --prefix $(LDPC_FORMAL_BUILD)/cnu dv/ldpc/formal/cnu.sby bmc_ci prove
 
 ldpc-mutants:
 	$(PYTHON) dv/mutants/run.py --block ldpc --sim '$(SIM_TEMPLATE)' --top-files $(LDPC_TOP_FILES) \

@@ -10,37 +10,51 @@
 # it. APP data, records and context are free.
 #
 # bmc_ci: every check to depth 14, per landing.
+# prove: FIFO, record queue, event and write order checks with their helpers,
+# by one-step induction. The tag FIFO is mapped to flops, which the solver
+# handles far better than an array.
 # bmc_full: every check to depth 23.
-# fifo_pdr: V2C FIFO, record queue and record order checks with their
-# helpers, by pdr. It does not close yet, so the task is left out of make
-# ldpc-formal, and so is the cover task, whose run time is not known.
+# bmc_job: the checks left out of prove, to depth 34.
 # cover: a full V2C FIFO, a full record queue and a dropped layer.
+# job_cover: the depth at which two rounds of the smallest layer sequence
+# have been written.
 
 [tasks]
 bmc_ci bmc
+prove
 bmc_full bmc
-fifo_pdr fifo
+bmc_job bmc
 cover
+job_cover
 
 [options]
 bmc: mode bmc
 bmc_ci: depth 14
 bmc_full: depth 23
-fifo: mode prove
-fifo: timeout 900
+bmc_job: depth 34
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 80
+job_cover: mode cover
+job_cover: depth 40
 
 [engines]
 bmc: smtbmc bitwuzla
-fifo: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+job_cover: smtbmc bitwuzla
 
 [script]
 read_slang -DDZG_LDPC_ZMAX=4 -DFORMAL --top dzg_ldpc_cnu_formal -F cnu_files.f
 prep -top dzg_ldpc_cnu_formal
-fifo: select -set keep c:f_fifo_* c:f_queue_* c:f_avail_bound c:f_write_after_record c:f_edges_* c:f_layers_* c:f_fill_count c:f_push_onehot c:f_pop_onehot c:f_head_copy c:f_window_lasts c:f_u1_has_record c:f_u2_has_record c:f_records_ahead
-fifo: chformal -assert -remove @keep %n
+prove: select -set keep c:f_* c:f_verdict_single c:f_wb_no_overflow c:f_read_not_pending %u %u %d
+prove: chformal -assert -remove @keep %n
+prove: memory_map
+prove: opt -fast
+bmc_job: chformal -assert -remove c:f_* c:f_verdict_single c:f_wb_no_overflow c:f_read_not_pending %u %u %d
+job_cover: chformal -cover -remove c:c_two_rounds %n
+job_cover: chformal -assert -remove
 
 [files]
 rtl/dzg_ldpc_pkg.sv

@@ -33,6 +33,16 @@ module dzg_ldpc_cnu_formal
   localparam int FIFO_CNT_W  = FIFO_PTR_W + 1;
   localparam int AVAIL_W     = $clog2(LAYERS_INFLIGHT + 1);
 
+  // Layout of a V2C FIFO tag entry
+  typedef struct packed {
+    logic               bank;
+    logic [COL_W-1:0]   col;
+    logic [SHIFT_W-1:0] shift;
+    logic [EDGE_W-1:0]  index;
+    logic               last;
+    logic               spec;
+  } fifo_tag_t;
+
   // ===========================================================================
   // Unit under proof
   // ===========================================================================
@@ -331,6 +341,41 @@ module dzg_ldpc_cnu_formal
     end
   end
 
+  // Stage of the followed edge after E2
+  logic                  watch_capture;
+  logic                  watch_e3_q;
+  logic                  watch_fifo_q;
+  logic                  watch_u1_q;
+  logic                  watch_u2_q;
+  logic                  watch_done_q;
+  logic                  watch_issue;
+  logic [FIFO_PTR_W-1:0] watch_row_q;
+
+  assign watch_capture = ctrl_cnu_valid && (e2_count_q == free_watch) && !watch_seen_q;
+  assign watch_issue   = watch_fifo_q && fifo_pop && (u_cnu.u_upd.pop_ptr_q == watch_row_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_e3_q   <= 1'b0;
+      watch_fifo_q <= 1'b0;
+      watch_u1_q   <= 1'b0;
+      watch_u2_q   <= 1'b0;
+      watch_done_q <= 1'b0;
+      watch_row_q  <= '0;
+    end else begin
+      watch_e3_q <= watch_capture;
+      if (watch_e3_q) begin
+        watch_fifo_q <= 1'b1;
+        watch_row_q  <= u_cnu.u_upd.push_ptr_q;
+      end else if (watch_issue) begin
+        watch_fifo_q <= 1'b0;
+      end
+      watch_u1_q <= watch_issue;
+      watch_u2_q <= watch_u1_q;
+      if (watch_u2_q) watch_done_q <= 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Checks
   // ===========================================================================
@@ -367,7 +412,7 @@ module dzg_ldpc_cnu_formal
     layer_with_write_ok   = !(cnu_ctrl_layer_valid && !cnu_ctrl_write_valid);
     verdict_single_ok     = !(ctrl_cnu_verdict_valid && u_cnu.u_upd.verdict_have_q);
     write_known_ok        = !(cnu_ctrl_write_valid && (write_count_q == e2_count_q));
-    write_order_ok        = !(cnu_ctrl_write_valid && (write_count_q == watch_q)
+    write_order_ok        = !(cnu_ctrl_write_valid && (write_count_q == watch_q) && !watch_done_q
                               && !(watch_seen_q && (cnu_ctrl_write.bank == watch_bank_q)
                                    && (cnu_ctrl_write.col == watch_col_q)
                                    && (cnu_ctrl_write.shift == watch_shift_q)
@@ -383,16 +428,51 @@ module dzg_ldpc_cnu_formal
   // Induction helpers
   // ===========================================================================
 
-  // Edges and layers are counted stage by stage from E1 to U2, and the FIFO
-  // window is summed from the tag registers themselves.
+  // Edges and layers are counted stage by stage from E1 to U2. The FIFO rows
+  // of the last edges between push and issue are kept here, oldest first, so
+  // that the tag of every row in the window can be stated on its own.
+  logic [FIFO_PTR_W-1:0] last_row_q   [LAYERS_INFLIGHT];
+  logic [   AVAIL_W-1:0] last_count_q;
+  logic                  push_last;
+  logic                  pop_last;
+  logic                  head_marked;
+
+  assign head_marked = (last_count_q != '0) && (u_cnu.u_upd.pop_ptr_q == last_row_q[0]);
+  assign push_last   = fifo_push && u_cnu.u_v2c.e3_edge_q.last;
+  assign pop_last    = fifo_pop && head_marked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_count_q <= '0;
+      for (int k = 0; k < LAYERS_INFLIGHT; k++) last_row_q[k] <= '0;
+    end else begin
+      last_count_q <= last_count_q + AVAIL_W'(push_last) - AVAIL_W'(pop_last);
+      for (int k = 0; k < LAYERS_INFLIGHT; k++) begin
+        if (push_last && (32'(last_count_q) - 32'(pop_last) == k)) begin
+          last_row_q[k] <= u_cnu.u_upd.push_ptr_q;
+        end else if (pop_last && (k + 1 < LAYERS_INFLIGHT)) begin
+          last_row_q[k] <= last_row_q[k+1];
+        end
+      end
+    end
+  end
+
   logic                  stage_last_e1;
   logic                  stage_last_e2;
   logic                  stage_last_e3;
   logic                  u1_last;
   logic [FIFO_CNT_W-1:0] fill;
-  logic [FIFO_CNT_W-1:0] window_lasts;
+  logic                  last_rows_ok;
+  logic                  last_tags_ok;
+  logic                  e3_copies_ok;
+  logic                  u1_copies_ok;
+  logic                  fifo_copies_ok;
   int                    edges_staged;
   int                    layers_staged;
+
+  function automatic logic [FIFO_PTR_W-1:0] fifo_age(input logic [FIFO_PTR_W-1:0] row);
+    return row - u_cnu.u_upd.pop_ptr_q;
+  endfunction
 
   always_comb begin
     stage_last_e1 = valid_e1_q && edge_e1_q.last;
@@ -401,17 +481,54 @@ module dzg_ldpc_cnu_formal
     u1_last       = u1_valid && u_cnu.u_upd.u1_tag_q.last;
     fill          = u_cnu.u_upd.fill_q;
 
-    window_lasts = '0;
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-      logic [FIFO_PTR_W-1:0] age;
-      age = FIFO_PTR_W'(entry) - u_cnu.u_upd.pop_ptr_q;
-      if (FIFO_CNT_W'(age) < fill) window_lasts += FIFO_CNT_W'(u_cnu.u_upd.tag_q[entry].last);
-    end
-
     edges_staged  = 32'(valid_e1_q) + 32'(ctrl_cnu_valid) + 32'(u_cnu.u_v2c.e3_valid_q)
                     + 32'(fill) + 32'(u1_valid) + 32'(cnu_ctrl_write_valid);
     layers_staged = 32'(stage_last_e1) + 32'(stage_last_e2) + 32'(stage_last_e3)
                     + 32'(layer_formed) + 32'(queue_count_q) + 32'(cnu_ctrl_layer_valid);
+
+    // marked rows lie in the window, in push order
+    last_rows_ok = 1'b1;
+    for (int k = 0; k < LAYERS_INFLIGHT; k++) begin
+      if (k < 32'(last_count_q)) begin
+        last_rows_ok = last_rows_ok && (FIFO_CNT_W'(fifo_age(last_row_q[k])) < fill);
+      end
+      if (k + 1 < 32'(last_count_q)) begin
+        last_rows_ok = last_rows_ok
+                       && (fifo_age(last_row_q[k]) < fifo_age(last_row_q[k+1]));
+      end
+    end
+
+    // a row in the window holds a last edge exactly when it is marked
+    last_tags_ok = 1'b1;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      logic marked;
+      marked = 1'b0;
+      for (int k = 0; k < LAYERS_INFLIGHT; k++) begin
+        marked = marked || ((k < 32'(last_count_q)) && (last_row_q[k] == FIFO_PTR_W'(entry)));
+      end
+      if (FIFO_CNT_W'(fifo_age(FIFO_PTR_W'(entry))) < fill) begin
+        last_tags_ok = last_tags_ok && (u_cnu.u_upd.tag_q[entry].last == marked);
+      end
+    end
+
+    // copies of the E3 tag, the U1 tag and the FIFO pointers
+    e3_copies_ok = (u_cnu.u_v2c.g_group[0].valid_q == u_cnu.u_v2c.e3_valid_q)
+                   && (!u_cnu.u_v2c.e3_valid_q
+                       || ((u_cnu.u_v2c.g_group[0].index_q == u_cnu.u_v2c.e3_edge_q.index)
+                           && (u_cnu.u_v2c.g_group[0].onehot_q
+                               == DEG_MAX'(1) << u_cnu.u_v2c.e3_edge_q.index)
+                           && (u_cnu.u_v2c.g_group[0].first_q == u_cnu.u_v2c.e3_edge_q.first)
+                           && (u_cnu.u_v2c.g_group[0].first_iter_q
+                               == u_cnu.u_v2c.e3_edge_q.first_iter)));
+    u1_copies_ok = (u_cnu.u_upd.g_group[0].queue_sel_q
+                    == LAYERS_INFLIGHT'(1) << u_cnu.u_upd.queue_rd_q)
+                   && (!u1_valid
+                       || ((u_cnu.u_upd.g_group[0].index_q == u_cnu.u_upd.u1_tag_q.index)
+                           && (u_cnu.u_upd.g_group[0].bank_q == u_cnu.u_upd.u1_tag_q.bank)
+                           && (!u_cnu.u_upd.u1_drop_q || u_cnu.u_upd.u1_tag_q.spec)));
+    fifo_copies_ok = (u_cnu.u_upd.u_fifo.g_group[0].rd_en_q == (fill != '0))
+                     && (u_cnu.u_upd.u_fifo.g_group[0].rd_addr_q == u_cnu.u_upd.pop_ptr_q)
+                     && (u_cnu.u_upd.u_fifo.g_group[0].wr_addr_q == u_cnu.u_upd.push_ptr_q);
   end
 
   always_comb begin
@@ -425,13 +542,88 @@ module dzg_ldpc_cnu_formal
       f_pop_onehot : assert (u_cnu.u_upd.pop_onehot_q == FIFO_DEPTH'(1) << u_cnu.u_upd.pop_ptr_q);
       f_head_copy : assert ((fill == '0)
                             || (u_cnu.u_upd.head_q == u_cnu.u_upd.tag_q[u_cnu.u_upd.pop_ptr_q]));
-      f_window_lasts : assert (32'(window_lasts) == 32'(avail) + 32'(layer_formed));
+      f_last_count : assert (32'(last_count_q) == 32'(avail) + 32'(layer_formed));
+      f_last_rows : assert (last_rows_ok);
+      f_last_tags : assert (last_tags_ok);
       f_queue_avail : assert (32'(queue_count_q) == 32'(avail) + 32'(u1_last));
+      f_queue_pointers : assert ((32'(u_cnu.u_upd.queue_rd_q) < LAYERS_INFLIGHT)
+                                 && (32'(u_cnu.u_upd.queue_wr_q)
+                                     == (32'(u_cnu.u_upd.queue_rd_q) + 32'(queue_count_q))
+                                        % LAYERS_INFLIGHT));
       f_u1_has_record : assert (!(u1_valid && !u1_last && (avail == '0)));
       f_u2_has_record : assert (!(cnu_ctrl_write_valid && !cnu_ctrl_layer_valid
                                   && (queue_count_q == '0)));
       f_records_ahead : assert (32'(records_ahead_q) == 32'(queue_count_q)
                                 + 32'(cnu_ctrl_layer_valid));
+      f_e3_copies : assert (e3_copies_ok);
+      f_u1_copies : assert (u1_copies_ok);
+      f_fifo_copies : assert (fifo_copies_ok);
+    end
+  end
+
+  // Followed edge, one stage at a time
+  logic [7:0] after_e2;
+  logic [7:0] watch_ahead;
+  logic       watch_stage_ok;
+  logic       watch_e3_ok;
+  logic       watch_fifo_ok;
+  logic       watch_u1_ok;
+  logic       watch_u2_ok;
+
+  function automatic logic watch_fields(input logic bank, input logic [COL_W-1:0] col,
+                                        input logic [SHIFT_W-1:0] shift, input logic last,
+                                        input logic spec);
+    return (bank == watch_bank_q) && (col == watch_col_q) && (shift == watch_shift_q)
+           && (last == watch_last_q) && (spec == watch_spec_q);
+  endfunction
+
+  always_comb begin
+    logic [FIFO_PTR_W-1:0] row_age;
+    fifo_tag_t             row_tag;
+
+    after_e2    = 8'(u_cnu.u_v2c.e3_valid_q) + 8'(fill) + 8'(u1_valid) + 8'(cnu_ctrl_write_valid);
+    watch_ahead = watch_q - write_count_q;
+    row_age     = fifo_age(watch_row_q);
+    row_tag     = u_cnu.u_upd.tag_q[watch_row_q];
+
+    watch_stage_ok = (32'(watch_e3_q) + 32'(watch_fifo_q) + 32'(watch_u1_q) + 32'(watch_u2_q)
+                      + 32'(watch_done_q) == 32'(watch_seen_q));
+    watch_e3_ok    = !watch_e3_q
+                     || (u_cnu.u_v2c.e3_valid_q
+                         && watch_fields(u_cnu.u_v2c.e3_edge_q.bank, u_cnu.u_v2c.e3_edge_q.col,
+                                         u_cnu.u_v2c.e3_edge_q.shift, u_cnu.u_v2c.e3_edge_q.last,
+                                         u_cnu.u_v2c.e3_edge_q.spec)
+                         && (watch_ahead == 8'(fill) + 8'(u1_valid) + 8'(cnu_ctrl_write_valid)));
+    watch_fifo_ok  = !watch_fifo_q
+                     || ((FIFO_CNT_W'(row_age) < fill)
+                         && watch_fields(row_tag.bank, row_tag.col, row_tag.shift, row_tag.last,
+                                         row_tag.spec)
+                         && (watch_ahead == 8'(row_age) + 8'(u1_valid)
+                                            + 8'(cnu_ctrl_write_valid)));
+    watch_u1_ok    = !watch_u1_q
+                     || (u1_valid
+                         && watch_fields(u_cnu.u_upd.u1_tag_q.bank, u_cnu.u_upd.u1_tag_q.col,
+                                         u_cnu.u_upd.u1_tag_q.shift, u_cnu.u_upd.u1_tag_q.last,
+                                         u_cnu.u_upd.u1_tag_q.spec)
+                         && (watch_ahead == 8'(cnu_ctrl_write_valid)));
+    watch_u2_ok    = !watch_u2_q
+                     || (cnu_ctrl_write_valid
+                         && watch_fields(cnu_ctrl_write.bank, cnu_ctrl_write.col,
+                                         cnu_ctrl_write.shift, cnu_ctrl_layer_valid, watch_spec_q)
+                         && (!cnu_ctrl_write.dropped || watch_spec_q)
+                         && (watch_ahead == '0));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      f_after_e2 : assert (8'(e2_count_q - write_count_q) == after_e2);
+      f_watch_before : assert (watch_seen_q
+                               || ((e2_count_q <= watch_q) && (after_e2 <= e2_count_q)));
+      f_watch_stage : assert (watch_stage_ok);
+      f_watch_e3 : assert (watch_e3_ok);
+      f_watch_fifo : assert (watch_fifo_ok);
+      f_watch_u1 : assert (watch_u1_ok);
+      f_watch_u2 : assert (watch_u2_ok);
     end
   end
 
@@ -495,5 +687,10 @@ module dzg_ldpc_cnu_formal
   cover property (@(posedge clk) rst_n && cnu_ctrl_layer_valid && cnu_ctrl_write.dropped);
   c_queue_full :
   cover property (@(posedge clk) rst_n && (32'(queue_count_q) == LAYERS_INFLIGHT));
+
+  // Two rounds of the smallest layer sequence written back
+  c_two_rounds :
+  cover property (@(posedge clk) rst_n && cnu_ctrl_layer_valid
+                  && (layer_events_q == 8'(2 * M_MIN - 1)));
 
 endmodule
