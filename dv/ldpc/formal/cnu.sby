@@ -48,7 +48,7 @@ job_cover: smtbmc bitwuzla
 [script]
 read_slang -DDZG_LDPC_ZMAX=4 -DFORMAL --top dzg_ldpc_cnu_formal -F cnu_files.f
 prep -top dzg_ldpc_cnu_formal
-prove: select -set keep c:f_* c:f_verdict_single c:f_wb_no_overflow c:f_read_not_pending %u %u %d
+prove: select -set keep c:f_* c:f_verdict_* c:f_spec_* c:f_issue_open c:f_wb_no_overflow c:f_read_not_pending %u %u %u %u %d
 prove: chformal -assert -remove @keep %n
 prove: memory_map
 prove: opt -fast

@@ -219,31 +219,42 @@ module dzg_ldpc_cnu_formal
   logic [7:0] layer_events_q;
   logic [7:0] spec_number_q;
   logic [7:0] spec_before_q;
-  logic       spec_before_valid_q;
-  logic       spec_any_q;
+  logic       spec_live_q;
+  logic       spec_before_live_q;
+  logic       spec_start;
+  logic       spec_event;
+  logic       spec_before_event;
   logic       spec_before_done;
-  logic [7:0] spec_before_age;
 
-  assign spec_before_age  = layer_events_q - spec_before_q;
-  assign spec_before_done = !spec_before_valid_q
-                            || ((spec_before_age != '0) && !spec_before_age[7]);
+  // A speculative layer is live from its first edge to its layer event.
+  // Layer events come in issue order, so a live layer's number is matched
+  // exactly once by the event count.
+  assign spec_start        = issue && layer_spec && (index_q == '0);
+  assign spec_event        = cnu_ctrl_layer_valid && spec_live_q
+                             && (layer_events_q == spec_number_q);
+  assign spec_before_event = cnu_ctrl_layer_valid && spec_before_live_q
+                             && (layer_events_q == spec_before_q);
+  assign spec_before_done  = !spec_before_live_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      layers_issued_q     <= '0;
-      layer_events_q      <= '0;
-      spec_number_q       <= '0;
-      spec_before_q       <= '0;
-      spec_before_valid_q <= 1'b0;
-      spec_any_q          <= 1'b0;
+      layers_issued_q    <= '0;
+      layer_events_q     <= '0;
+      spec_number_q      <= '0;
+      spec_before_q      <= '0;
+      spec_live_q        <= 1'b0;
+      spec_before_live_q <= 1'b0;
     end else begin
       if (issue && issue_last) layers_issued_q <= layers_issued_q + 1'b1;
       if (cnu_ctrl_layer_valid) layer_events_q <= layer_events_q + 1'b1;
-      if (issue && layer_spec && (index_q == '0)) begin
-        spec_number_q       <= layers_issued_q;
-        spec_before_q       <= spec_number_q;
-        spec_before_valid_q <= spec_any_q;
-        spec_any_q          <= 1'b1;
+      if (spec_start) begin
+        spec_number_q      <= layers_issued_q;
+        spec_before_q      <= spec_number_q;
+        spec_live_q        <= 1'b1;
+        spec_before_live_q <= spec_live_q && !spec_event;
+      end else begin
+        if (spec_event) spec_live_q <= 1'b0;
+        if (spec_before_event) spec_before_live_q <= 1'b0;
       end
     end
   end
@@ -253,7 +264,7 @@ module dzg_ldpc_cnu_formal
       spec_issued_q  <= 1'b0;
       spec_past_e2_q <= 1'b0;
     end else begin
-      if (issue && layer_spec && (index_q == '0)) spec_issued_q <= 1'b1;
+      if (spec_start) spec_issued_q <= 1'b1;
       else if (ctrl_cnu_verdict_valid) spec_issued_q <= 1'b0;
       if (ctrl_cnu_valid && ctrl_cnu_edge.spec && ctrl_cnu_edge.last) spec_past_e2_q <= 1'b1;
       else if (ctrl_cnu_verdict_valid) spec_past_e2_q <= 1'b0;
@@ -624,6 +635,121 @@ module dzg_ldpc_cnu_formal
       f_watch_fifo : assert (watch_fifo_ok);
       f_watch_u1 : assert (watch_u1_ok);
       f_watch_u2 : assert (watch_u2_ok);
+    end
+  end
+
+  // Speculative layers, by layer number. Numbers count from the first layer
+  // after reset and are compared in eight bits, relative to the layer events.
+  logic [7:0] u0_layers_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u0_layers_q <= '0;
+    end else if (pop_last) begin
+      u0_layers_q <= u0_layers_q + 1'b1;
+    end
+  end
+
+  function automatic logic spec_of(input logic [7:0] layer);
+    return (spec_live_q && (layer == spec_number_q))
+           || (spec_before_live_q && (layer == spec_before_q));
+  endfunction
+
+  function automatic logic [7:0] since_events(input logic [7:0] layer);
+    return layer - layer_events_q;
+  endfunction
+
+  logic [7:0] e1_layer;
+  logic [7:0] e2_layer;
+  logic [7:0] e3_layer;
+  logic [7:0] u1_layer;
+  logic [7:0] past_e2;
+  logic       spec_stages_ok;
+  logic       young_any;
+  logic       young_last;
+  logic       issue_open_ok;
+  logic       spec_fifo_ok;
+  logic       spec_order_ok;
+  logic       verdict_owner_ok;
+
+  always_comb begin
+    e1_layer = layers_issued_q - 8'(stage_last_e1);
+    e2_layer = e1_layer - 8'(stage_last_e2);
+    e3_layer = e2_layer - 8'(stage_last_e3);
+    u1_layer = u0_layers_q - 8'(u1_last);
+    past_e2  = since_events(u0_layers_q) + 8'(last_count_q) + 8'(stage_last_e3);
+
+    spec_stages_ok = (!valid_e1_q || (edge_e1_q.spec == spec_of(e1_layer)))
+                     && (!ctrl_cnu_valid || (ctrl_cnu_edge.spec == spec_of(e2_layer)))
+                     && (!u_cnu.u_v2c.e3_valid_q
+                         || (u_cnu.u_v2c.e3_edge_q.spec == spec_of(e3_layer)))
+                     && (!u1_valid || (u_cnu.u_upd.u1_tag_q.spec == spec_of(u1_layer)))
+                     && ((index_q == '0) ? !(spec_live_q && (spec_number_q == layers_issued_q))
+                                         : (layer_spec_q == spec_of(layers_issued_q)));
+
+    // the layer being issued has edges in flight exactly when it has started
+    young_any  = 1'b1;
+    young_last = 1'b0;
+    if (valid_e1_q) young_last = edge_e1_q.last;
+    else if (ctrl_cnu_valid) young_last = ctrl_cnu_edge.last;
+    else if (u_cnu.u_v2c.e3_valid_q) young_last = u_cnu.u_v2c.e3_edge_q.last;
+    else if (fill != '0)
+      young_last = u_cnu.u_upd.tag_q[u_cnu.u_upd.push_ptr_q-FIFO_PTR_W'(1)].last;
+    else young_any = 1'b0;
+    issue_open_ok = (32'(index_q) < DEG_MAX)
+                    && ((index_q == '0) ? (!young_any || young_last) : (young_any && !young_last));
+
+    spec_fifo_ok = 1'b1;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      logic [FIFO_PTR_W-1:0] age;
+      logic [           7:0] layer;
+      age   = fifo_age(FIFO_PTR_W'(entry));
+      layer = u0_layers_q;
+      for (int k = 0; k < LAYERS_INFLIGHT; k++) begin
+        if ((k < 32'(last_count_q)) && (fifo_age(last_row_q[k]) < age)) layer += 8'd1;
+      end
+      if (FIFO_CNT_W'(age) < fill) begin
+        spec_fifo_ok = spec_fifo_ok && (u_cnu.u_upd.tag_q[entry].spec == spec_of(layer));
+      end
+    end
+
+    spec_order_ok = (!spec_live_q
+                     || (since_events(spec_number_q) <= since_events(layers_issued_q)))
+                    && (!spec_before_live_q
+                        || (spec_live_q
+                            && (since_events(spec_before_q) < since_events(spec_number_q))))
+                    && (!spec_issued_q
+                        || (spec_live_q
+                            && (since_events(spec_number_q) >= since_events(u0_layers_q))
+                            && !(u1_valid && (u1_layer == spec_number_q))))
+                    && (spec_past_e2_q
+                        == (spec_issued_q && (since_events(spec_number_q) < past_e2)))
+                    && (spec_issued_q || !spec_live_q
+                        || (since_events(spec_number_q) < past_e2))
+                    && (!spec_before_live_q
+                        || (spec_issued_q && (since_events(spec_before_q) < past_e2)));
+
+    // a kept verdict belongs to a layer whose last edge is still ahead of U0
+    verdict_owner_ok = !u_cnu.u_upd.verdict_have_q
+                       || (spec_issued_q
+                           ? (spec_before_live_q
+                              && (since_events(spec_before_q) >= since_events(u0_layers_q)))
+                           : (spec_live_q
+                              && (since_events(spec_number_q) >= since_events(u0_layers_q))));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      f_spec_layers_ahead : assert (8'(layers_issued_q - u0_layers_q)
+                                    == 8'(stage_last_e1) + 8'(stage_last_e2)
+                                       + 8'(stage_last_e3) + 8'(last_count_q));
+      f_spec_layers_done : assert (8'(u0_layers_q - layer_events_q)
+                                   == 8'(u1_last) + 8'(cnu_ctrl_layer_valid));
+      f_issue_open : assert (issue_open_ok);
+      f_spec_stages : assert (spec_stages_ok);
+      f_spec_fifo : assert (spec_fifo_ok);
+      f_spec_order : assert (spec_order_ok);
+      f_verdict_owner : assert (verdict_owner_ok);
     end
   end
 
