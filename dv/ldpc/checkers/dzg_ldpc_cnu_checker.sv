@@ -5,7 +5,8 @@
 module dzg_ldpc_cnu_checker
   import dzg_ldpc_pkg::*;
 #(
-    parameter int AvailW = $clog2(LAYERS_INFLIGHT + 1)
+    parameter int AvailW = $clog2(LAYERS_INFLIGHT + 1),
+    parameter int QueueW = $clog2(LAYERS_INFLIGHT)
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -33,7 +34,31 @@ module dzg_ldpc_cnu_checker
     input logic            [LAYER_W-1:0] wb_row,
     input logic                          wb_load,
     input logic                          wb_write,
-    input logic                          wb_cancel
+    input logic                          wb_cancel,
+    input logic            [ FIFO_PTR_W:0] fill,
+    input logic            [FIFO_PTR_W-1:0] push_ptr,
+    input logic            [FIFO_PTR_W-1:0] pop_ptr,
+    input logic            [FIFO_DEPTH-1:0] push_onehot,
+    input logic            [FIFO_DEPTH-1:0] pop_onehot,
+    input logic                          head_ok,
+    input logic                          u1_last,
+    input logic            [ QueueW-1:0] queue_wr,
+    input logic            [ QueueW-1:0] queue_rd,
+    // copies in the first and the last lane group
+    input ldpc_edge_t                    e3_edge,
+    input logic            [        1:0] e3_copy_valid,
+    input logic            [ EDGE_W-1:0] e3_copy_index        [2],
+    input logic            [DEG_MAX-1:0] e3_copy_onehot       [2],
+    input logic            [        1:0] e3_copy_first,
+    input logic            [        1:0] e3_copy_first_iter,
+    input logic            [ EDGE_W-1:0] u1_index,
+    input logic                          u1_bank,
+    input logic    [LAYERS_INFLIGHT-1:0] u1_copy_queue_sel    [2],
+    input logic            [ EDGE_W-1:0] u1_copy_index        [2],
+    input logic            [        1:0] u1_copy_bank,
+    input logic            [        1:0] fifo_copy_rd_en,
+    input logic            [FIFO_PTR_W-1:0] fifo_copy_rd_addr [2],
+    input logic            [FIFO_PTR_W-1:0] fifo_copy_wr_addr [2]
 );
 
   // ===========================================================================
@@ -164,6 +189,59 @@ module dzg_ldpc_cnu_checker
   assert property (@(posedge clk) disable iff (!rst_n) spec_balance >= -1 && spec_balance <= 1);
 
   // ===========================================================================
+  // FIFO and queue state against the counts
+  // ===========================================================================
+
+  a_fifo_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(fill) == fifo_count) && (push_ptr - pop_ptr == FIFO_PTR_W'(fifo_count)));
+
+  a_fifo_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (push_onehot == FIFO_DEPTH'(1) << push_ptr) && (pop_onehot == FIFO_DEPTH'(1) << pop_ptr));
+
+  // The head register is a copy of the tag entry at the read pointer
+  a_fifo_head :
+  assert property (@(posedge clk) disable iff (!rst_n) fill != '0 |-> head_ok);
+
+  a_queue_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_count == int'(avail) + int'(u1_valid && u1_last));
+
+  a_queue_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(queue_rd) < LAYERS_INFLIGHT)
+    && (int'(queue_wr) == (int'(queue_rd) + queue_count) % LAYERS_INFLIGHT));
+
+  a_records_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    records_ahead == queue_count + int'(cnu_ctrl_layer_valid));
+
+  // ===========================================================================
+  // Lane group copies
+  // ===========================================================================
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    a_e3_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (e3_copy_valid[copy] == e3_valid)
+      && (!e3_valid || ((e3_copy_index[copy] == e3_edge.index)
+                        && (e3_copy_onehot[copy] == DEG_MAX'(1) << e3_edge.index)
+                        && (e3_copy_first[copy] == e3_edge.first)
+                        && (e3_copy_first_iter[copy] == e3_edge.first_iter))));
+
+    a_u1_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (u1_copy_queue_sel[copy] == LAYERS_INFLIGHT'(1) << queue_rd)
+      && (!u1_valid || ((u1_copy_index[copy] == u1_index) && (u1_copy_bank[copy] == u1_bank))));
+
+    a_fifo_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (fifo_copy_rd_en[copy] == (fill != '0)) && (fifo_copy_rd_addr[copy] == pop_ptr)
+      && (fifo_copy_wr_addr[copy] == push_ptr));
+  end
+
+  // ===========================================================================
   // C2V record port
   // ===========================================================================
 
@@ -203,5 +281,28 @@ bind dzg_ldpc_cnu dzg_ldpc_cnu_checker u_cnu_checker (
     .wb_row                (u_rec.wb_row_q),
     .wb_load               (u_rec.wb_load),
     .wb_write              (u_rec.wb_write),
-    .wb_cancel             (u_rec.wb_cancel)
+    .wb_cancel             (u_rec.wb_cancel),
+    .fill                  (u_upd.fill_q),
+    .push_ptr              (u_upd.push_ptr_q),
+    .pop_ptr               (u_upd.pop_ptr_q),
+    .push_onehot           (u_upd.push_onehot_q),
+    .pop_onehot            (u_upd.pop_onehot_q),
+    .head_ok               (u_upd.head_q == u_upd.tag_q[u_upd.pop_ptr_q]),
+    .u1_last               (u_upd.u1_tag_q.last),
+    .queue_wr              (u_upd.queue_wr_q),
+    .queue_rd              (u_upd.queue_rd_q),
+    .e3_edge               (v2c_upd_push_edge_e3),
+    .e3_copy_valid         ({u_v2c.g_group[(dzg_ldpc_pkg::Z_MAX < 8) ? 0 : (dzg_ldpc_pkg::Z_MAX + 7) / 8 - 1].valid_q, u_v2c.g_group[0].valid_q}),
+    .e3_copy_index         ('{u_v2c.g_group[0].index_q, u_v2c.g_group[(dzg_ldpc_pkg::Z_MAX < 8) ? 0 : (dzg_ldpc_pkg::Z_MAX + 7) / 8 - 1].index_q}),
+    .e3_copy_onehot        ('{u_v2c.g_group[0].onehot_q, u_v2c.g_group[(dzg_ldpc_pkg::Z_MAX < 8) ? 0 : (dzg_ldpc_pkg::Z_MAX + 7) / 8 - 1].onehot_q}),
+    .e3_copy_first         ({u_v2c.g_group[(dzg_ldpc_pkg::Z_MAX < 8) ? 0 : (dzg_ldpc_pkg::Z_MAX + 7) / 8 - 1].first_q, u_v2c.g_group[0].first_q}),
+    .e3_copy_first_iter    ({u_v2c.g_group[(dzg_ldpc_pkg::Z_MAX < 8) ? 0 : (dzg_ldpc_pkg::Z_MAX + 7) / 8 - 1].first_iter_q, u_v2c.g_group[0].first_iter_q}),
+    .u1_index              (u_upd.u1_tag_q.index),
+    .u1_bank               (u_upd.u1_tag_q.bank),
+    .u1_copy_queue_sel     ('{u_upd.g_group[0].queue_sel_q, u_upd.g_group[(dzg_ldpc_pkg::Z_MAX < 16) ? 0 : (dzg_ldpc_pkg::Z_MAX + 15) / 16 - 1].queue_sel_q}),
+    .u1_copy_index         ('{u_upd.g_group[0].index_q, u_upd.g_group[(dzg_ldpc_pkg::Z_MAX < 16) ? 0 : (dzg_ldpc_pkg::Z_MAX + 15) / 16 - 1].index_q}),
+    .u1_copy_bank          ({u_upd.g_group[(dzg_ldpc_pkg::Z_MAX < 16) ? 0 : (dzg_ldpc_pkg::Z_MAX + 15) / 16 - 1].bank_q, u_upd.g_group[0].bank_q}),
+    .fifo_copy_rd_en       ({u_upd.u_fifo.g_group[(dzg_ldpc_pkg::FIFO_W + 255) / 256 - 1].rd_en_q, u_upd.u_fifo.g_group[0].rd_en_q}),
+    .fifo_copy_rd_addr     ('{u_upd.u_fifo.g_group[0].rd_addr_q, u_upd.u_fifo.g_group[(dzg_ldpc_pkg::FIFO_W + 255) / 256 - 1].rd_addr_q}),
+    .fifo_copy_wr_addr     ('{u_upd.u_fifo.g_group[0].wr_addr_q, u_upd.u_fifo.g_group[(dzg_ldpc_pkg::FIFO_W + 255) / 256 - 1].wr_addr_q})
 );
