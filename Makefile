@@ -240,7 +240,7 @@ ldpc-coverage:
 
 LDPC_FORMAL_BUILD := $(BUILD)/ldpc-formal
 LDPC_CTRL_TASKS   := abs_sb_prove abs_count_prove abs_order_prove abs_job_prove abs_edge_prove abs_deep real_ci abs_cover
-LDPC_CNU_TASKS    := prove bmc_job
+LDPC_CNU_TASKS    := prove_spec bmc_job job_cover
 
 .PHONY: ldpc-formal ldpc-formal-ci
 

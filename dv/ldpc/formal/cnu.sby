@@ -9,20 +9,23 @@
 # E2 and no later than the first edge of the layer after it, as ctrl sends
 # it. APP data, records and context are free.
 #
-# bmc_ci: every check to depth 14, per landing.
-# prove: FIFO, record queue, event and write order checks with their helpers,
-# by one-step induction. The tag FIFO is mapped to flops, which the solver
-# handles far better than an array.
-# bmc_full: every check to depth 23.
-# bmc_job: the checks left out of prove, to depth 34.
-# cover: a full V2C FIFO, a full record queue and a dropped layer.
-# job_cover: the depth at which two rounds of the smallest layer sequence
-# have been written.
+# bmc_ci: every check and helper to depth 14, per landing.
+# prove: FIFO, record queue, event and write order checks with their
+# helpers, by one-step induction, per landing. The tag FIFO is mapped to
+# flops, which the solver closes far faster than an array.
+# prove_spec: the same with the verdict and write buffer checks and the
+# helpers on speculative layers, which take about ten minutes.
+# bmc_job: the record read check, whose induction is not attempted, to depth
+# 34. The eighth layer event is reached at step 33, which carries two
+# iterations of four layers of three edges.
+# cover: a full V2C FIFO, a full record queue and a dropped layer. Its run
+# time is not known, so it is left out of make ldpc-formal.
+# job_cover: the eighth layer event.
 
 [tasks]
 bmc_ci bmc
-prove
-bmc_full bmc
+prove induct
+prove_spec induct
 bmc_job bmc
 cover
 job_cover
@@ -30,10 +33,9 @@ job_cover
 [options]
 bmc: mode bmc
 bmc_ci: depth 14
-bmc_full: depth 23
 bmc_job: depth 34
-prove: mode prove
-prove: depth 1
+induct: mode prove
+induct: depth 1
 cover: mode cover
 cover: depth 80
 job_cover: mode cover
@@ -41,18 +43,19 @@ job_cover: depth 40
 
 [engines]
 bmc: smtbmc bitwuzla
-prove: smtbmc bitwuzla
+induct: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 job_cover: smtbmc bitwuzla
 
 [script]
 read_slang -DDZG_LDPC_ZMAX=4 -DFORMAL --top dzg_ldpc_cnu_formal -F cnu_files.f
 prep -top dzg_ldpc_cnu_formal
-prove: select -set keep c:f_* c:f_verdict_* c:f_spec_* c:f_issue_open c:f_wb_no_overflow c:f_read_not_pending %u %u %u %u %d
-prove: chformal -assert -remove @keep %n
-prove: memory_map
-prove: opt -fast
-bmc_job: chformal -assert -remove c:f_* c:f_verdict_single c:f_wb_no_overflow c:f_read_not_pending %u %u %d
+prove: select -set keep c:f_* c:f_verdict_* c:f_spec_* c:f_issue_open c:f_wb_* c:f_read_not_pending %u %u %u %u %d
+prove_spec: select -set keep c:f_* c:f_read_not_pending %d
+induct: chformal -assert -remove @keep %n
+induct: memory_map
+induct: opt -fast
+bmc_job: chformal -assert -remove c:f_* c:f_read_not_pending %d
 job_cover: chformal -cover -remove c:c_two_rounds %n
 job_cover: chformal -assert -remove
 

@@ -667,9 +667,12 @@ module dzg_ldpc_cnu_formal
   logic       spec_stages_ok;
   logic       young_any;
   logic       young_last;
+  logic [EDGE_W-1:0] young_index;
   logic       issue_open_ok;
   logic       spec_fifo_ok;
+  logic       window_spec    [LAYERS_INFLIGHT+1];
   logic       spec_order_ok;
+  logic       fifo_tail_last;
   logic       verdict_owner_ok;
 
   always_comb begin
@@ -683,36 +686,54 @@ module dzg_ldpc_cnu_formal
                      && (!ctrl_cnu_valid || (ctrl_cnu_edge.spec == spec_of(e2_layer)))
                      && (!u_cnu.u_v2c.e3_valid_q
                          || (u_cnu.u_v2c.e3_edge_q.spec == spec_of(e3_layer)))
+                     && (!layer_formed
+                         || (u_cnu.u_v2c.e4_spec_q
+                             == spec_of(u0_layers_q + 8'(last_count_q) - 8'd1)))
                      && (!u1_valid || (u_cnu.u_upd.u1_tag_q.spec == spec_of(u1_layer)))
                      && ((index_q == '0) ? !(spec_live_q && (spec_number_q == layers_issued_q))
                                          : (layer_spec_q == spec_of(layers_issued_q)));
 
     // the layer being issued has edges in flight exactly when it has started
-    young_any  = 1'b1;
-    young_last = 1'b0;
-    if (valid_e1_q) young_last = edge_e1_q.last;
-    else if (ctrl_cnu_valid) young_last = ctrl_cnu_edge.last;
-    else if (u_cnu.u_v2c.e3_valid_q) young_last = u_cnu.u_v2c.e3_edge_q.last;
-    else if (fill != '0)
-      young_last = u_cnu.u_upd.tag_q[u_cnu.u_upd.push_ptr_q-FIFO_PTR_W'(1)].last;
-    else young_any = 1'b0;
+    young_any   = 1'b1;
+    young_last  = 1'b0;
+    young_index = '0;
+    if (valid_e1_q) begin
+      young_last  = edge_e1_q.last;
+      young_index = edge_e1_q.index;
+    end else if (ctrl_cnu_valid) begin
+      young_last  = ctrl_cnu_edge.last;
+      young_index = ctrl_cnu_edge.index;
+    end else if (u_cnu.u_v2c.e3_valid_q) begin
+      young_last  = u_cnu.u_v2c.e3_edge_q.last;
+      young_index = u_cnu.u_v2c.e3_edge_q.index;
+    end else if (fill != '0) begin
+      young_last  = u_cnu.u_upd.tag_q[u_cnu.u_upd.push_ptr_q-FIFO_PTR_W'(1)].last;
+      young_index = u_cnu.u_upd.tag_q[u_cnu.u_upd.push_ptr_q-FIFO_PTR_W'(1)].index;
+    end else begin
+      young_any = 1'b0;
+    end
     issue_open_ok = (32'(index_q) < DEG_MAX)
-                    && ((index_q == '0) ? (!young_any || young_last) : (young_any && !young_last));
+                    && ((index_q == '0) ? (!young_any || young_last)
+                                        : (young_any && !young_last
+                                           && (index_q == young_index + 1'b1)));
 
+    // rows after the k-th marked row belong to layer u0_layers_q + k + 1
+    for (int k = 0; k <= LAYERS_INFLIGHT; k++) window_spec[k] = spec_of(u0_layers_q + 8'(k));
     spec_fifo_ok = 1'b1;
     for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
       logic [FIFO_PTR_W-1:0] age;
-      logic [           7:0] layer;
-      age   = fifo_age(FIFO_PTR_W'(entry));
-      layer = u0_layers_q;
+      logic [   AVAIL_W-1:0] marks;
+      age    = fifo_age(FIFO_PTR_W'(entry));
+      marks  = '0;
       for (int k = 0; k < LAYERS_INFLIGHT; k++) begin
-        if ((k < 32'(last_count_q)) && (fifo_age(last_row_q[k]) < age)) layer += 8'd1;
+        if ((k < 32'(last_count_q)) && (fifo_age(last_row_q[k]) < age)) marks += AVAIL_W'(1);
       end
       if (FIFO_CNT_W'(age) < fill) begin
-        spec_fifo_ok = spec_fifo_ok && (u_cnu.u_upd.tag_q[entry].spec == spec_of(layer));
+        spec_fifo_ok = spec_fifo_ok && (u_cnu.u_upd.tag_q[entry].spec == window_spec[marks]);
       end
     end
 
+    fifo_tail_last = u_cnu.u_upd.tag_q[u_cnu.u_upd.push_ptr_q-FIFO_PTR_W'(1)].last;
     spec_order_ok = (!spec_live_q
                      || (since_events(spec_number_q) <= since_events(layers_issued_q)))
                     && (!spec_before_live_q
@@ -724,14 +745,23 @@ module dzg_ldpc_cnu_formal
                             && !(u1_valid && (u1_layer == spec_number_q))))
                     && (spec_past_e2_q
                         == (spec_issued_q && (since_events(spec_number_q) < past_e2)))
+                    && (!spec_issued_q
+                        || ((!ctrl_cnu_valid || ctrl_cnu_edge.first
+                             || (since_events(e2_layer) <= since_events(spec_number_q)))
+                            && (!u_cnu.u_v2c.e3_valid_q
+                                || (since_events(e3_layer) <= since_events(spec_number_q)))
+                            && ((fill == '0)
+                                || (since_events(u0_layers_q + 8'(last_count_q)
+                                                 - 8'(fifo_tail_last))
+                                    <= since_events(spec_number_q)))))
                     && (spec_issued_q || !spec_live_q
                         || (since_events(spec_number_q) < past_e2))
                     && (!spec_before_live_q
                         || (spec_issued_q && (since_events(spec_before_q) < past_e2)));
 
-    // a kept verdict belongs to a layer whose last edge is still ahead of U0
-    verdict_owner_ok = !u_cnu.u_upd.verdict_have_q
-                       || (spec_issued_q
+    // a verdict is kept exactly while its layer's last edge is ahead of U0
+    verdict_owner_ok = u_cnu.u_upd.verdict_have_q
+                       == (spec_issued_q
                            ? (spec_before_live_q
                               && (since_events(spec_before_q) >= since_events(u0_layers_q)))
                            : (spec_live_q
@@ -750,6 +780,89 @@ module dzg_ldpc_cnu_formal
       f_spec_fifo : assert (spec_fifo_ok);
       f_spec_order : assert (spec_order_ok);
       f_verdict_owner : assert (verdict_owner_ok);
+    end
+  end
+
+  // Record write buffer. Last edges are at least three stages apart, a held
+  // record has nothing behind it past E2, and a record that waits only for
+  // the port was loaded too late for another load to follow at once.
+  logic stage_first_e2;
+  logic stage_first_e3;
+  logic layer_gaps_ok;
+  logic edge_chain_ok;
+  logic wb_hold_ok;
+  logic wb_wait_ok;
+
+  always_comb begin
+    stage_first_e2 = ctrl_cnu_valid && ctrl_cnu_edge.first;
+    stage_first_e3 = u_cnu.u_v2c.e3_valid_q && u_cnu.u_v2c.e3_edge_q.first;
+
+    // each edge from E1 to E3 follows the next valid edge ahead of it
+    edge_chain_ok = 1'b1;
+    for (int stage = 0; stage < 3; stage++) begin
+      logic       young_valid;
+      ldpc_edge_t young;
+      logic       ahead_valid;
+      logic       ahead_first;
+      logic       ahead_last;
+      logic [EDGE_W-1:0] ahead_index;
+      young_valid = (stage == 0) ? valid_e1_q
+                  : (stage == 1) ? ctrl_cnu_valid : u_cnu.u_v2c.e3_valid_q;
+      young       = (stage == 0) ? edge_e1_q
+                  : (stage == 1) ? ctrl_cnu_edge : u_cnu.u_v2c.e3_edge_q;
+      ahead_valid = 1'b0;
+      ahead_first = 1'b0;
+      ahead_last  = 1'b0;
+      ahead_index = '0;
+      if ((stage < 1) && ctrl_cnu_valid) begin
+        ahead_valid = 1'b1;
+        ahead_first = ctrl_cnu_edge.first;
+        ahead_last  = ctrl_cnu_edge.last;
+        ahead_index = ctrl_cnu_edge.index;
+      end else if ((stage < 2) && u_cnu.u_v2c.e3_valid_q) begin
+        ahead_valid = 1'b1;
+        ahead_first = u_cnu.u_v2c.e3_edge_q.first;
+        ahead_last  = u_cnu.u_v2c.e3_edge_q.last;
+        ahead_index = u_cnu.u_v2c.e3_edge_q.index;
+      end else if (fill != '0) begin
+        fifo_tag_t tail;
+        tail        = u_cnu.u_upd.tag_q[u_cnu.u_upd.push_ptr_q-FIFO_PTR_W'(1)];
+        ahead_valid = 1'b1;
+        ahead_first = tail.index == '0;
+        ahead_last  = tail.last;
+        ahead_index = tail.index;
+      end
+      if (young_valid) begin
+        edge_chain_ok = edge_chain_ok && (young.first == (young.index == '0))
+                        && (!young.last || (young.index >= EDGE_W'(2)))
+                        && (!ahead_valid || (young.first == ahead_last))
+                        && (!ahead_valid || young.first || (young.index == ahead_index + 1'b1));
+      end
+    end
+
+    layer_gaps_ok = !(stage_last_e1 && stage_last_e2) && !(stage_last_e1 && stage_last_e3)
+                    && !(stage_last_e2 && stage_last_e3) && !(stage_last_e2 && layer_formed)
+                    && !(stage_last_e3 && layer_formed) && !(stage_first_e2 && stage_first_e3)
+                    && !(stage_first_e2 && stage_last_e2) && !(stage_first_e3 && stage_last_e3)
+                    && !(stage_first_e2 && u_cnu.u_v2c.e3_valid_q && !stage_last_e3)
+                    && (u_cnu.u_rec.rd_req
+                        == (stage_first_e2 && !ctrl_cnu_edge.first_iter));
+
+    wb_hold_ok = !u_cnu.u_rec.wb_hold_q
+                 || (u_cnu.u_rec.wb_valid_q && spec_issued_q && spec_past_e2_q && !u_cnu.u_upd.verdict_have_q
+                     && !u_cnu.u_v2c.e3_valid_q && !layer_formed
+                     && (!ctrl_cnu_valid || ctrl_cnu_edge.first));
+
+    wb_wait_ok = !(u_cnu.u_rec.wb_valid_q && !u_cnu.u_rec.wb_hold_q)
+                 || (!layer_formed && !stage_last_e3);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      f_wb_edge_chain : assert (edge_chain_ok);
+      f_wb_layer_gaps : assert (layer_gaps_ok);
+      f_wb_hold : assert (wb_hold_ok);
+      f_wb_wait : assert (wb_wait_ok);
     end
   end
 
