@@ -31,6 +31,7 @@ module dzg_ldpc_cnu_checker
     input logic                          rd_req,
     input logic            [LAYER_W-1:0] rd_row,
     input logic                          wb_valid,
+    input logic                          wb_hold,
     input logic            [LAYER_W-1:0] wb_row,
     input logic                          wb_load,
     input logic                          wb_write,
@@ -245,6 +246,17 @@ module dzg_ldpc_cnu_checker
   // C2V record port
   // ===========================================================================
 
+  // The edge ahead of a first edge is a last edge
+  a_first_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_cnu_valid && ctrl_cnu_edge.first && e3_valid |-> e3_edge.last);
+
+  // A held record has nothing behind it past E2 but the next layer's first
+  // edge
+  a_wb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_hold |-> wb_valid && !e3_valid && !layer_formed && (!ctrl_cnu_valid || ctrl_cnu_edge.first));
+
   a_wb_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     wb_load |-> !wb_valid || wb_write || wb_cancel);
@@ -278,6 +290,7 @@ bind dzg_ldpc_cnu dzg_ldpc_cnu_checker u_cnu_checker (
     .rd_req                (u_rec.rd_req),
     .rd_row                (u_rec.rd_row),
     .wb_valid              (u_rec.wb_valid_q),
+    .wb_hold               (u_rec.wb_hold_q),
     .wb_row                (u_rec.wb_row_q),
     .wb_load               (u_rec.wb_load),
     .wb_write              (u_rec.wb_write),
