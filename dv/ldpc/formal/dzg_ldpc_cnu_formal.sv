@@ -849,8 +849,8 @@ module dzg_ldpc_cnu_formal
                         == (stage_first_e2 && !ctrl_cnu_edge.first_iter));
 
     wb_hold_ok = !u_cnu.u_rec.wb_hold_q
-                 || (u_cnu.u_rec.wb_valid_q && spec_issued_q && spec_past_e2_q && !u_cnu.u_upd.verdict_have_q
-                     && !u_cnu.u_v2c.e3_valid_q && !layer_formed
+                 || (u_cnu.u_rec.wb_valid_q && spec_issued_q && spec_past_e2_q
+                     && !u_cnu.u_upd.verdict_have_q && !u_cnu.u_v2c.e3_valid_q && !layer_formed
                      && (!ctrl_cnu_valid || ctrl_cnu_edge.first));
 
     wb_wait_ok = !(u_cnu.u_rec.wb_valid_q && !u_cnu.u_rec.wb_hold_q)
