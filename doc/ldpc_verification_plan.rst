@@ -286,7 +286,6 @@ cover point ``c_verdict_first`` is hit by the ctrl unit test
 
 ``dv/ldpc/formal`` holds two SymbiYosys harnesses at Z_MAX = 4. The control
 harness wraps dzg_ldpc_ctrl with an abstract graph (or the real table) and an
-<<<<<<< HEAD
 abstract check-node unit that returns write and layer events in issue order,
 each at least 4 cycles after its layer's last edge left E2 and with any stall
 after that, so no control property depends on the pipeline latency. Its
@@ -305,12 +304,19 @@ ctrl ``abs_ci``            smtbmc bitwuzla       12     Every property, in ``mak
 ctrl ``ci_*_prove``        smtbmc bitwuzla       1      Five inductions at the sizes of ``abs_ci``,
                                                         in ``make ldpc-formal-ci``
 cnu ``bmc_ci``             smtbmc bitwuzla       14     Every property, in ``make ldpc-formal-ci``
+cnu ``prove``              smtbmc bitwuzla       1      FIFO, queue and order properties,
+                                                        unbounded, in ``make ldpc-formal-ci``
 ctrl ``abs_*_prove``       smtbmc bitwuzla       1      Five inductions at every size, in
                                                         ``make ldpc-formal``
 ctrl ``abs_deep``          abc bmc3              33     The properties left bounded, one whole job,
                                                         in ``make ldpc-formal``
 ctrl ``real_ci``           smtbmc bitwuzla       10     The real graph table, in ``make ldpc-formal``
-cnu ``bmc_full``           smtbmc bitwuzla       23     Every property, in ``make ldpc-formal``
+cnu ``prove_spec``         smtbmc bitwuzla       1      Every property but the record read,
+                                                        unbounded, in ``make ldpc-formal``
+cnu ``bmc_job``            smtbmc bitwuzla       34     The record read against a pending write,
+                                                        in ``make ldpc-formal``
+cnu ``job_cover``          smtbmc bitwuzla       40     Covers: the eighth layer event at step 33,
+                                                        in ``make ldpc-formal``
 ctrl ``abs_cover``         smtbmc yices          33     Covers: a whole good job reaches egress at
                                                         step 32
 =========================  ====================  =====  ==========================================
@@ -407,36 +413,9 @@ the layer event of an iteration's last layer ahead of its writes.
 
 Every property is also a concurrent assertion in the checkers run in
 simulation, and the ctrl checker repeats the cheap helper invariants.
-=======
-abstract check-node unit that returns write and layer events in issue order
-at the times the architecture allows. Its properties are the scoreboard rule,
-empty scoreboards at job start, each edge issued and written or dropped once
-per iteration, the in-flight limits, the early APP read and record tag, and
-job order with tags. The check-node harness drives the whole dzg_ldpc_cnu
-from an abstract issuer within the control unit's limits and checks that the
-V2C FIFO never overflows or underflows, the record queue and write buffer
-bounds, and the path of one chosen edge from E2 to its write event. The
-following table lists the tasks.
 
-==================  ====================  =====  ======================================
-Task                Engine                Depth  Scope
-==================  ====================  =====  ======================================
-ctrl ``abs_ci``     smtbmc bitwuzla       12     Every property, in ``make ldpc-formal-ci``
-cnu ``bmc_ci``      smtbmc bitwuzla       14     Every property, in ``make ldpc-formal-ci``
-cnu ``prove``       smtbmc bitwuzla       k = 1  FIFO, queue and order properties, unbounded, in ``make ldpc-formal-ci``
-ctrl ``abs_bmc``    abc bmc3              16     Every property, in ``make ldpc-formal``
-ctrl ``real_ci``    smtbmc bitwuzla       10     The real graph table, in ``make ldpc-formal``
-cnu ``prove_spec``  smtbmc bitwuzla       k = 1  Every property but the record read, unbounded, in ``make ldpc-formal``
-cnu ``bmc_job``     smtbmc bitwuzla       34     The record read against a pending write, in ``make ldpc-formal``
-cnu ``job_cover``   smtbmc bitwuzla       40     Covers: the eighth layer event at step 33, in ``make ldpc-formal``
-ctrl ``abs_cover``  smtbmc yices          33     Covers: a whole good job reaches egress at step 32
-==================  ====================  =====  ======================================
-
-None of the control depths carries a whole job, which needs 32 steps in the
-control harness. One-induction of the scoreboard group with helper
-invariants, and PDR of the control harness, stayed undecided after 5 to 20
-minutes, so no control property is proved unbounded. Every property is also
-a concurrent assertion in the checkers run in simulation.
+5.2 Check-node proofs
+---------------------
 
 In the check-node harness every property but one is proved unbounded by
 one-step induction. The helper invariants count edges and layers stage by
@@ -455,7 +434,6 @@ The record read against a pending write is not proved unbounded. It is
 checked to depth 34. The eighth layer event is reached at step 33 at the
 earliest, so this depth carries two iterations of the smallest graph (four
 layers of three edges) from the first issue to the last write event.
->>>>>>> 79c7f35 (Describe the cnu induction tasks in the verification plan)
 
 6. Mutants
 ==========
