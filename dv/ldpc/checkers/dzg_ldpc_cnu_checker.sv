@@ -59,7 +59,9 @@ module dzg_ldpc_cnu_checker
     input logic            [        1:0] u1_copy_bank,
     input logic            [        1:0] fifo_copy_rd_en,
     input logic            [FIFO_PTR_W-1:0] fifo_copy_rd_addr [2],
-    input logic            [FIFO_PTR_W-1:0] fifo_copy_wr_addr [2]
+    input logic            [FIFO_PTR_W-1:0] fifo_copy_wr_addr [2],
+    input logic            [        1:0] fifo_copy_wr_en,
+    input logic            [        2:0] push_copy_valid
 );
 
   // ===========================================================================
@@ -239,8 +241,13 @@ module dzg_ldpc_cnu_checker
     a_fifo_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
       (fifo_copy_rd_en[copy] == (fill != '0)) && (fifo_copy_rd_addr[copy] == pop_ptr)
-      && (fifo_copy_wr_addr[copy] == push_ptr));
+      && (fifo_copy_wr_addr[copy] == push_ptr) && (fifo_copy_wr_en[copy] == e3_valid));
   end
+
+  // copies of the push valid in the update side
+  a_push_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_copy_valid == {3{e3_valid}});
 
   // ===========================================================================
   // C2V record port
@@ -317,5 +324,7 @@ bind dzg_ldpc_cnu dzg_ldpc_cnu_checker u_cnu_checker (
     .u1_copy_bank          ({u_upd.g_group[(dzg_ldpc_pkg::Z_MAX < 16) ? 0 : (dzg_ldpc_pkg::Z_MAX + 15) / 16 - 1].bank_q, u_upd.g_group[0].bank_q}),
     .fifo_copy_rd_en       ({u_upd.u_fifo.g_group[(dzg_ldpc_pkg::FIFO_W + 255) / 256 - 1].rd_en_q, u_upd.u_fifo.g_group[0].rd_en_q}),
     .fifo_copy_rd_addr     ('{u_upd.u_fifo.g_group[0].rd_addr_q, u_upd.u_fifo.g_group[(dzg_ldpc_pkg::FIFO_W + 255) / 256 - 1].rd_addr_q}),
-    .fifo_copy_wr_addr     ('{u_upd.u_fifo.g_group[0].wr_addr_q, u_upd.u_fifo.g_group[(dzg_ldpc_pkg::FIFO_W + 255) / 256 - 1].wr_addr_q})
+    .fifo_copy_wr_addr     ('{u_upd.u_fifo.g_group[0].wr_addr_q, u_upd.u_fifo.g_group[(dzg_ldpc_pkg::FIFO_W + 255) / 256 - 1].wr_addr_q}),
+    .fifo_copy_wr_en       ({u_upd.u_fifo.g_group[(dzg_ldpc_pkg::FIFO_W + 255) / 256 - 1].wr_en_q, u_upd.u_fifo.g_group[0].wr_en_q}),
+    .push_copy_valid       ({u_upd.push_head_valid_q, u_upd.push_tag_valid_q, u_upd.push_ring_valid_q})
 );
