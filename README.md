@@ -184,10 +184,13 @@ Z_MAX lanes passes the datapath per cycle. Columns are stored in the rotation
 of the layer that last wrote them, so one shifter on the read side serves
 every edge, and a pending-write scoreboard per bank is the only hazard rule.
 
-The block is under development. Every feature of its interface
-specification is built and tested at the top level against the model. It has
-not been through layout, equivalence or gate-level simulation, and the known
-issues below list what is open.
+This is release 1.0. Every feature of the interface specification is built
+and tested at the top level against the model, and no data corruption or hang
+is known. The full size (Z_MAX = 384) is synthesized and timed. The layout,
+its equivalence check and the gate-level test are built at Z_MAX = 96 from the
+same RTL, because the 3,072-bit APP word and 305 macros of the full size are
+beyond what the layout flow takes in the time of a run. The measured results
+and the known issues follow.
 
 ```
                  descriptor                     edge stream
@@ -220,8 +223,10 @@ issues below list what is open.
 - Syndrome early stop with a speculative first layer of the next iteration,
   whose writes are dropped on stop, and a converged bit in every status beat.
 - Two APP banks, so the next job loads while the current one decodes and
-  its first edges follow the last edges of the previous job. Two hard-bit
-  halves, so output backpressure does not stall decoding.
+  its first edges follow the last edges of the previous job. The punctured
+  columns are read as zero from a flag per bank instead of being loaded, so
+  the input takes one beat per cycle at every lifting size from 16 up. Two
+  hard-bit halves, so output backpressure does not stall decoding.
 - CRC24A, CRC24B or CRC16 check of the output bits, header and length checks
   with error codes, jobs in order with their tags.
 - AXI4-Lite registers with soft reset, sticky error status and job,
@@ -240,9 +245,9 @@ issues below list what is open.
 ### Running
 
 `make ldpc-ci` runs `ldpc-lint`, `ldpc-test`, `ldpc-elab`, `ldpc-coverage`,
-`ldpc-formal-ci` and `ldpc-mutants`, and `make ci` includes it. On a clean
-clone `.ci/run`, with both blocks, took about 30 minutes on 8 cores. The other targets run outside
-CI. `ONLY="name ..."` runs a subset of `ldpc-test-top` or `ldpc-test-units`.
+`ldpc-formal-ci` and `ldpc-mutants`, and `make ci` includes it. The other
+targets run outside CI. `ONLY="name ..."` runs a subset of `ldpc-test-top` or
+`ldpc-test-units`.
 
 | Target | What it runs |
 |---|---|
@@ -252,15 +257,18 @@ CI. `ONLY="name ..."` runs a subset of `ldpc-test-top` or `ldpc-test-units`.
 | `make ldpc-coverage` | Line, branch and cover-point coverage in Verilator |
 | `make ldpc-mutants` | The 30 mutants of `dv/mutants/ldpc_mutants.csv` against their tests |
 | `make ldpc-sweep` | Cycles per block for every M of both graphs |
-| `make ldpc-formal-ci` | Short bounded proofs of the control and check-node units |
-| `make ldpc-formal` | The deeper bounded proofs and the cover of a whole job |
+| `make ldpc-formal-ci` | The control and check-node proofs at their smallest sizes |
+| `make ldpc-formal` | Every control and check-node proof, the deep bounded runs and the cover of a whole job |
 | `make ldpc-accuracy` | The accuracy study of the reference model |
 | `make ldpc-synth`, `make ldpc-synth-z96` | Synthesis and timing at Z_MAX = 384 and 96 |
+| `make ldpc-pnr`, `make ldpc-pnr-timing` | Layout at Z_MAX = 96 and its routed timing at both corners |
+| `make ldpc-equiv`, `make ldpc-equiv-synth` | Equivalence of the routed (or synthesized) Z_MAX = 96 netlist to the RTL, unit by unit |
+| `make ldpc-gls` | A top-level test and a reset check on the synthesized Z_MAX = 96 netlist |
 
 ### Measured results
 
 The following table lists the measured figures against the block's targets.
-Every figure was measured on the RTL of this repository with the make target
+Every figure was measured on the RTL of this release with the make target
 named.
 
 | Figure | Target | Measured | Make target |
@@ -268,43 +276,63 @@ named.
 | Base graph 1, Z = 384, M = 46, 8 iterations, back to back, output ready 50% | 4,000 cycles per block | 3,331 cycles per block on average, 3,354 at most (974 Mbps of information) | `make ldpc-test-top` (`throughput`) |
 | Base graph 1, Z = 384, M = 4, same conditions | 1,000 cycles per block | 794.7 on average, 814 at most | `make ldpc-test-top` (`throughput_m4`) |
 | Input rate, Z = 384 | one beat per cycle | 1.00 beat per cycle | `make ldpc-test-top` (`input_rate`) |
+| Input rate, every Z from 16 to 384, both graphs | one beat per cycle while a bank is free | 1.00 beat per cycle at every size | `make ldpc-test-top` (`input_rate_sizes`) |
 | Cycles per block at 8 iterations, every M of both graphs | reported | base graph 1: 790 (M = 4) to 3,350 (M = 46); base graph 2: 402 (M = 4) to 2,287 (M = 42) | `make ldpc-sweep` |
 | Quantization loss at 10% BLER, default alpha 13 and beta 1 | 0.1 dB | 0.03 dB (base graph 1, Z = 384, M = 46), 0.04 dB (base graph 2, Z = 104, M = 42) | `make ldpc-accuracy` |
 | Loss against layered sum-product at 10% BLER | 0.3 dB at base graph 1 | 0.27 dB (base graph 2: 0.37 dB, reported) | `make ldpc-accuracy` |
 | RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make ldpc-test-top` (`accuracy40`) |
-| Line and branch coverage of the RTL | 90% | 100% of 1,499 lines, 99.6% of 488 branches after 6 listed exclusions, 50 of 50 plan cover points | `make ldpc-coverage` |
-| Scoreboard, FIFO, job order and in-flight properties, formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | bounded: depth 12 and 14 (CI), 16 and 23 (deeper runs); a whole job needs 32 | `make ldpc-formal-ci`, `make ldpc-formal` |
+| Line and branch coverage of the RTL | 90% | 100% of 1,556 lines, 99.6% of 500 branches after 6 listed exclusions, 50 of 50 plan cover points | `make ldpc-coverage` |
+| ctrl properties (scoreboard, pending bits, limits, edge order, speculative layer, job order and tags), formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | every property unbounded by induction but one, `f_good_iterations`, bounded at depth 33 (a whole job reaches egress at step 32) | `make ldpc-formal` |
+| cnu properties (V2C FIFO, record queue, write order), formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | every property unbounded by induction but one, `f_read_not_pending`, bounded at depth 34 (two iterations of the smallest graph from the first issue to the last write event) | `make ldpc-formal` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 29 killed, 1 waived as equivalent (M20) | `make ldpc-mutants` |
-| Synthesis, Z_MAX = 384, slow corner, 384 MHz | no negative slack | 460,356 cells and 305 macros, +8 ps with the layout estimate, -96.8 ps with ideal clocks | `make ldpc-synth` |
-| Synthesis, Z_MAX = 96, slow corner, 384 MHz | no negative slack | 135,687 cells and 78 macros, +47 ps with the layout estimate, +211 ps with ideal clocks | `make ldpc-synth-z96` |
+| Synthesis, Z_MAX = 384, slow corner, 384 MHz | no negative slack | 503,963 cells and 305 macros, +350 ps with the layout estimate, +110 ps with ideal clocks | `make ldpc-synth` |
+| Synthesis, Z_MAX = 96 (units kept apart), slow corner, 384 MHz | no negative slack | 147,478 cells and 78 macros, +379 ps with the layout estimate, +271 ps with ideal clocks | `make ldpc-synth-z96` |
+| Layout, Z_MAX = 96, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +683.9 ps (WC) and +1,429.7 ps (BC), hold +43.2 ps (WC) and +6.7 ps (BC); 172,011 cells, 78 macros, core 103,685 um2 | `make ldpc-pnr`, `make ldpc-pnr-timing` |
+| Equivalence of the routed Z_MAX = 96 netlist to the RTL | proved | 11 of 11 unit jobs proved | `make ldpc-equiv` |
+| Synthesized Z_MAX = 96 netlist, one top-level test from unknown state | bit-exact, control outputs known after reset | bit-exact on six jobs of both graphs with early stop on and off, every control output known | `make ldpc-gls` |
 
 The accuracy study, with the sweep that chose alpha and beta, is in the
 architecture, section 6. The cycles per block of the sweep equal those that
 the table generator predicts from the pipeline's timing rules.
 
+### Release 1.0
+
+The following were run on the RTL of this release: `make ldpc-ci` within
+`.ci/run` on a clean clone, `make ldpc-sweep`, `make ldpc-synth`,
+`make ldpc-synth-z96`, `make ldpc-pnr`, `make ldpc-pnr-timing`,
+`make ldpc-equiv`, `make ldpc-gls` and `make ldpc-formal`. `make ldpc-accuracy`
+was not run again, because the arithmetic is unchanged since it was measured
+(the 40 blocks of `accuracy40` stay bit-exact). The routed netlist is proved
+equivalent but not simulated; the gate-level test runs on the synthesized
+netlist.
+
 ### Known issues
 
-- Synthesis at Z_MAX = 384 meets the clock by the layout estimate with only
-  +8 ps. With ideal clocks four groups of ends fail by up to 96.8 ps: the E3
-  accumulation of the check-node unit (min1, min2 and the index, where the
-  edge index fans out to 384 lanes) and the read-select flop of the V2C
-  FIFO's RAM wrapper. Two attempts were made (the first run at -3,009 ps,
-  then the repair of the memory controls and of the E3 sign). The layout is
-  specified at Z_MAX = 96 and has not been run.
-- Layout, routed timing, equivalence of the routed netlist and gate-level
-  simulation have not been run for this block.
-- The formal properties are proved only to bounded depths (12 to 23 steps)
-  that do not carry a whole job, which takes 32 steps in the control
-  harness. One-induction with helper invariants and PDR stayed undecided.
-  Simulation checks every property as a concurrent assertion in every test.
-- ctrl handles a stop verdict that arrives before the speculative layer's
-  first edge issues by skipping the layer. With the present timing the last
-  write of an iteration releases that edge no later than the verdict, so
-  this order does not occur in any test, and its handling is not exercised.
-- The layer and edge in-flight limits are reached in the control unit's own
-  testbench only, never at the top level.
-- The register port is exercised only by the reused AXI4-Lite master, which
-  waits for each response, so overlapping write transactions are not tested.
-- The input rate of one beat per cycle is measured at Z = 384 only.
+- Hold slack at the fast corner of the Z_MAX = 96 layout is +6.7 ps. The
+  timer skips some XOR and XNOR arcs of the fast-corner cell library, as for
+  the turbo decoder.
+- The layout gives the two reset synchronizers modules of their own that
+  differ only in their tie cells. Each gets its own equivalence job.
+- The equivalence jobs leave the registers free rather than paired, let an
+  unknown value of the RTL take any value and compare the memory macros at
+  their pins, as the tools README states with the reasons.
+- `f_good_iterations` of ctrl is proved only to depth 33, one whole job, and
+  `f_read_not_pending` of cnu only to depth 34. The inductions use the
+  abstract graph at Z_MAX = 4, and the generated table is checked by a
+  bounded run of depth 10 only. The cnu harness assumes that ctrl sends a
+  verdict in the window the architecture gives, which the ctrl proofs do not
+  cover.
+- A stop verdict that arrives before the speculative layer's first edge is
+  handled by skipping the layer. At the top level the last write of an
+  iteration releases that edge no later than the verdict, so the order is
+  reached only in the ctrl unit test, whose check-node model holds the last
+  layer's writes back behind its layer event. Its unreachability at the top
+  level is argued, not proved.
+- The layer and edge in-flight limits cannot be reached by legal traffic at
+  the top level (at most 24 of 64 edges, no layer hold, in every test and
+  the sweep). The verification plan, section 2.3, gives the arithmetic, and
+  the limits are reached in the ctrl unit tests.
 - The searched edge order of base graph 2 runs 13% to 17% above a simple
   per-iteration bound. No better order was found.
+- The gate-level test runs one mix on one seed, without the unit checkers
+  and the testbench's unit probes, whose nets are not in the netlist.
