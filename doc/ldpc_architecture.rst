@@ -159,6 +159,14 @@ for every 16 lanes. E3 compares the V2C before saturation with min1 and min2,
 which gives the same result as the saturated magnitude because neither
 exceeds 127, so the compares do not wait for the saturation.
 
+The record at E4 is scaled with the alpha and beta of the layer's own bank.
+Each lane group takes them with the E3 tag, and each lane holds its own copy
+from the layer's last edge, because the edge at E3 in the same cycle can
+belong to the other bank's job. The push valid of the V2C FIFO is registered
+from the E2 valid once more for the tag entries, the one-hot write pointer,
+the head register and every group of FIFO macros, so that no flop drives all
+of them.
+
 3.4 Edge order
 --------------
 
