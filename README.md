@@ -10,7 +10,10 @@ SystemVerilog for one 384 MHz clock in ASAP7.
 The test command is `make ci`, which runs the checks of both blocks (the
 turbo decoder's under Running below, the LDPC decoder's as `ldpc-ci`). The
 turbo decoder's addressing proof, which is single-threaded and the longest
-step, runs beside the other checks, which run one after another. The tools
+step, runs beside the other checks, which run one after another. On a clean
+clone `.ci/run` of both blocks took 873 seconds on 8 cores while other runs
+loaded the machine. The addressing proof ran for 13 minutes of them, and the
+LDPC decoder's checks for about 6. The tools
 behind each step, and their versions, are listed in `tools/README.rst`, and
 their command lines live in `tools/`.
 
