@@ -151,6 +151,12 @@ module dzg_axil_master (
   response_t   b_seen[$];
   response_t   r_seen[$];
 
+  // requests as posted, for the testbench's register model
+  logic [11:0] write_addr[$];
+  logic [31:0] write_data[$];
+  logic [3:0]  write_strb[$];
+  logic [11:0] read_addr[$];
+
   always @(posedge aclk) clock_count <= clock_count + 1;
 
   task automatic post_in_low_phase();
@@ -163,12 +169,16 @@ module dzg_axil_master (
     aw_queue.push_back('{addr: addr, data: '0, strb: '0, delay: addr_delay});
     w_queue.push_back('{addr: '0, data: data, strb: strb, delay: data_delay});
     writes_posted++;
+    write_addr.push_back(addr);
+    write_data.push_back(data);
+    write_strb.push_back(strb);
   endtask
 
   task automatic post_read(input logic [11:0] addr, input int unsigned delay);
     post_in_low_phase();
     ar_queue.push_back('{addr: addr, data: '0, strb: '0, delay: delay});
     reads_posted++;
+    read_addr.push_back(addr);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -292,6 +302,10 @@ module dzg_axil_master (
     ar_taken.delete();
     b_seen.delete();
     r_seen.delete();
+    write_addr.delete();
+    write_data.delete();
+    write_strb.delete();
+    read_addr.delete();
     writes_posted = 0;
     reads_posted  = 0;
     b_hold        = 1'b0;
@@ -314,6 +328,54 @@ module dzg_axil_master (
     end
     complete = (b_seen.size() >= writes_posted) && (r_seen.size() >= reads_posted);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Port checks of the overlapping mode
+  // ---------------------------------------------------------------------------
+
+  // A write channel's ready stays low from its transfer through the cycle
+  // its response is taken.
+  bit aw_held;
+  bit w_held;
+
+  always @(posedge aclk) begin
+    if (overlap_on && ((aw_held && m_axil_awready) || (w_held && m_axil_wready))) begin
+      dzg_tb_pkg::report_error($sformatf("overlap: write ready high in cycle %0d before the response was taken, awready %0b wready %0b",
+                                         clock_count, m_axil_awready, m_axil_wready));
+    end
+    if (!aresetn || (m_axil_bvalid && m_axil_bready)) begin
+      aw_held <= 1'b0;
+      w_held  <= 1'b0;
+    end else begin
+      if (m_axil_awvalid && m_axil_awready) aw_held <= 1'b1;
+      if (m_axil_wvalid && m_axil_wready) w_held <= 1'b1;
+    end
+  end
+
+  // Once every request is answered: one response each and none pending
+  function automatic void check_response_counts(input string where);
+    if ((b_seen.size() != writes_posted) || (r_seen.size() != reads_posted) || m_axil_bvalid || m_axil_rvalid) begin
+      dzg_tb_pkg::report_error($sformatf("%s: %0d write and %0d read responses for %0d writes and %0d reads", where,
+                                         b_seen.size(), r_seen.size(), writes_posted, reads_posted));
+    end
+  endfunction
+
+  // Write k is taken only after the response of write k - 1 was taken, and
+  // answered only after both its address and data were taken.
+  function automatic void check_write_order(input int unsigned first, input string where);
+    for (int k = first; k < write_addr.size(); k++) begin
+      longint both;
+      both = (aw_taken[k] > w_taken[k]) ? aw_taken[k] : w_taken[k];
+      if ((k > 0) && ((aw_taken[k] <= b_seen[k-1].taken) || (w_taken[k] <= b_seen[k-1].taken))) begin
+        dzg_tb_pkg::report_error($sformatf("%s: write %0d address taken in cycle %0d, data in cycle %0d, before write %0d's response was taken in cycle %0d",
+                                           where, k, aw_taken[k], w_taken[k], k - 1, b_seen[k-1].taken));
+      end
+      if (b_seen[k].first_valid <= both) begin
+        dzg_tb_pkg::report_error($sformatf("%s: write %0d answered in cycle %0d, address and data taken by cycle %0d", where,
+                                           k, b_seen[k].first_valid, both));
+      end
+    end
+  endfunction
 
   task automatic overlap_stop();
     overlap_on = 1'b0;

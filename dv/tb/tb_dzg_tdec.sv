@@ -745,33 +745,10 @@ module tb;
   logic [31:0] overlap_poly_a;
   logic [31:0] overlap_poly_b;
   logic [31:0] overlap_err;
-  logic [11:0] overlap_write_addr[$];
-  logic [31:0] overlap_write_data[$];
-  logic [3:0]  overlap_write_strb[$];
-  logic [11:0] overlap_read_addr[$];
   int unsigned overlap_writes_checked;
   int unsigned overlap_reads_checked;
   int unsigned overlap_poly_offsets[int];
   int unsigned overlap_err_offsets[int];
-
-  // A write channel's ready stays low from its transfer through the cycle
-  // its response is taken.
-  bit overlap_aw_held;
-  bit overlap_w_held;
-
-  always @(posedge aclk) begin
-    if (u_axil.overlap_on && ((overlap_aw_held && s_axil_awready) || (overlap_w_held && s_axil_wready))) begin
-      dzg_tb_pkg::report_error($sformatf("overlap: write ready high in cycle %0d before the response was taken, awready %0b wready %0b",
-                                         u_axil.clock_count, s_axil_awready, s_axil_wready));
-    end
-    if (!aresetn || (s_axil_bvalid && s_axil_bready)) begin
-      overlap_aw_held <= 1'b0;
-      overlap_w_held  <= 1'b0;
-    end else begin
-      if (s_axil_awvalid && s_axil_awready) overlap_aw_held <= 1'b1;
-      if (s_axil_wvalid && s_axil_wready) overlap_w_held <= 1'b1;
-    end
-  end
 
   function automatic logic [31:0] overlap_lanes(input logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
@@ -815,21 +792,8 @@ module tb;
     return word | 12'($urandom_range(3));
   endfunction
 
-  task automatic overlap_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                               input int unsigned addr_delay, input int unsigned data_delay);
-    overlap_write_addr.push_back(addr);
-    overlap_write_data.push_back(data);
-    overlap_write_strb.push_back(strb);
-    u_axil.post_write(addr, data, strb, addr_delay, data_delay);
-  endtask
-
-  task automatic overlap_read(input logic [11:0] addr, input int unsigned delay);
-    overlap_read_addr.push_back(addr);
-    u_axil.post_read(addr, delay);
-  endtask
-
-  // Every write is taken only after the previous response and answered
-  // once, and every read matches the model in cycle order.
+  // Every write is answered once with its response, and every read matches
+  // the model in cycle order.
   task automatic overlap_check(input string where);
     bit          complete;
     int unsigned next_write;
@@ -841,52 +805,38 @@ module tb;
       return;
     end
     repeat (8) @(posedge aclk);
-    if ((u_axil.b_seen.size() != u_axil.writes_posted) || (u_axil.r_seen.size() != u_axil.reads_posted) ||
-        s_axil_bvalid || s_axil_rvalid) begin
-      dzg_tb_pkg::report_error($sformatf("%s: %0d write and %0d read responses for %0d writes and %0d reads", where,
-                                         u_axil.b_seen.size(), u_axil.r_seen.size(), u_axil.writes_posted,
-                                         u_axil.reads_posted));
-    end
+    u_axil.check_response_counts(where);
+    u_axil.check_write_order(overlap_writes_checked, where);
 
-    for (int k = overlap_writes_checked; k < overlap_write_addr.size(); k++) begin
-      longint both;
-      both = (u_axil.aw_taken[k] > u_axil.w_taken[k]) ? u_axil.aw_taken[k] : u_axil.w_taken[k];
+    for (int k = overlap_writes_checked; k < u_axil.write_addr.size(); k++) begin
       register_checks++;
-      if ((k > 0) && ((u_axil.aw_taken[k] <= u_axil.b_seen[k-1].taken) || (u_axil.w_taken[k] <= u_axil.b_seen[k-1].taken))) begin
-        dzg_tb_pkg::report_error($sformatf("%s: write %0d address taken in cycle %0d, data in cycle %0d, before write %0d's response was taken in cycle %0d",
-                                           where, k, u_axil.aw_taken[k], u_axil.w_taken[k], k - 1, u_axil.b_seen[k-1].taken));
-      end
-      if (u_axil.b_seen[k].first_valid <= both) begin
-        dzg_tb_pkg::report_error($sformatf("%s: write %0d answered in cycle %0d, address and data taken by cycle %0d", where,
-                                           k, u_axil.b_seen[k].first_valid, both));
-      end
-      if (u_axil.b_seen[k].resp !== overlap_resp(overlap_write_addr[k])) begin
+      if (u_axil.b_seen[k].resp !== overlap_resp(u_axil.write_addr[k])) begin
         dzg_tb_pkg::report_error($sformatf("%s: write %0d to %03h answered %0d, expected %0d", where, k,
-                                           overlap_write_addr[k], u_axil.b_seen[k].resp, overlap_resp(overlap_write_addr[k])));
+                                           u_axil.write_addr[k], u_axil.b_seen[k].resp, overlap_resp(u_axil.write_addr[k])));
       end
     end
 
     next_write = overlap_writes_checked;
-    for (int j = overlap_reads_checked; j < overlap_read_addr.size(); j++) begin
+    for (int j = overlap_reads_checked; j < u_axil.read_addr.size(); j++) begin
       logic [31:0] expected;
-      while ((next_write < overlap_write_addr.size()) && (u_axil.b_seen[next_write].first_valid <= u_axil.ar_taken[j])) begin
-        overlap_model_write(overlap_write_addr[next_write], overlap_write_data[next_write], overlap_write_strb[next_write]);
+      while ((next_write < u_axil.write_addr.size()) && (u_axil.b_seen[next_write].first_valid <= u_axil.ar_taken[j])) begin
+        overlap_model_write(u_axil.write_addr[next_write], u_axil.write_data[next_write], u_axil.write_strb[next_write]);
         next_write++;
       end
-      expected = overlap_model_read(overlap_read_addr[j]);
+      expected = overlap_model_read(u_axil.read_addr[j]);
       register_checks++;
-      if ((u_axil.r_seen[j].data !== expected) || (u_axil.r_seen[j].resp !== overlap_resp(overlap_read_addr[j]))) begin
+      if ((u_axil.r_seen[j].data !== expected) || (u_axil.r_seen[j].resp !== overlap_resp(u_axil.read_addr[j]))) begin
         dzg_tb_pkg::report_error($sformatf("%s: read %0d of %03h taken in cycle %0d gave %08h response %0d, expected %08h response %0d after %0d writes",
-                                           where, j, overlap_read_addr[j], u_axil.ar_taken[j], u_axil.r_seen[j].data,
-                                           u_axil.r_seen[j].resp, expected, overlap_resp(overlap_read_addr[j]), next_write));
+                                           where, j, u_axil.read_addr[j], u_axil.ar_taken[j], u_axil.r_seen[j].data,
+                                           u_axil.r_seen[j].resp, expected, overlap_resp(u_axil.read_addr[j]), next_write));
       end
     end
-    while (next_write < overlap_write_addr.size()) begin
-      overlap_model_write(overlap_write_addr[next_write], overlap_write_data[next_write], overlap_write_strb[next_write]);
+    while (next_write < u_axil.write_addr.size()) begin
+      overlap_model_write(u_axil.write_addr[next_write], u_axil.write_data[next_write], u_axil.write_strb[next_write]);
       next_write++;
     end
-    overlap_writes_checked = overlap_write_addr.size();
-    overlap_reads_checked  = overlap_read_addr.size();
+    overlap_writes_checked = u_axil.write_addr.size();
+    overlap_reads_checked  = u_axil.read_addr.size();
   endtask
 
   // One write and one read of a register, the read's address taken shift
@@ -896,14 +846,14 @@ module tb;
     int unsigned write;
     int unsigned read;
     int          offset;
-    write = overlap_write_addr.size();
-    read  = overlap_read_addr.size();
+    write = u_axil.write_addr.size();
+    read  = u_axil.read_addr.size();
     if (shift < 0) begin
-      overlap_write(addr, data, 4'hF, -shift, -shift);
-      overlap_read(addr, 0);
+      u_axil.post_write(addr, data, 4'hF, -shift, -shift);
+      u_axil.post_read(addr, 0);
     end else begin
-      overlap_write(addr, data, 4'hF, 0, 0);
-      overlap_read(addr, shift);
+      u_axil.post_write(addr, data, 4'hF, 0, 0);
+      u_axil.post_read(addr, shift);
     end
     overlap_check(where);
     if (test_over) return;
@@ -931,18 +881,18 @@ module tb;
     u_axil.overlap_start();
 
     // values at the start
-    overlap_read(ADDR_CRC_POLY_A, 0);
-    overlap_read(ADDR_CRC_POLY_B, 0);
-    overlap_read(ADDR_ERR_STATUS, 0);
+    u_axil.post_read(ADDR_CRC_POLY_A, 0);
+    u_axil.post_read(ADDR_CRC_POLY_B, 0);
+    u_axil.post_read(ADDR_ERR_STATUS, 0);
     overlap_check({where, ", start"});
 
     // address and data apart, in either order, and together
     foreach (addr_delays[i]) begin
       int unsigned write;
       longint      lead;
-      write = overlap_write_addr.size();
-      overlap_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, addr_delays[i], data_delays[i]);
-      overlap_read(ADDR_CRC_POLY_A, addr_delays[i] + data_delays[i] + 6);
+      write = u_axil.write_addr.size();
+      u_axil.post_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, addr_delays[i], data_delays[i]);
+      u_axil.post_read(ADDR_CRC_POLY_A, addr_delays[i] + data_delays[i] + 6);
       overlap_check($sformatf("%s, address %0d and data %0d cycles late", where, addr_delays[i], data_delays[i]));
       if (test_over) return;
       lead = u_axil.w_taken[write] - u_axil.aw_taken[write];
@@ -958,13 +908,13 @@ module tb;
     // data or address coming only after the release in rounds 1 and 2
     for (int round = 0; round < 3; round++) begin
       int unsigned write;
-      write = overlap_write_addr.size();
+      write = u_axil.write_addr.size();
       u_axil.b_hold = 1'b1;
-      overlap_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, 0, 0);
-      overlap_write(ADDR_CRC_POLY_B, $urandom(), 4'hF, (round == 2) ? 30 : 0, (round == 1) ? 30 : 0);
-      overlap_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, 0, 0);
-      overlap_read(ADDR_CRC_POLY_A, 8);
-      overlap_read(ADDR_CRC_POLY_B, 0);
+      u_axil.post_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, 0, 0);
+      u_axil.post_write(ADDR_CRC_POLY_B, $urandom(), 4'hF, (round == 2) ? 30 : 0, (round == 1) ? 30 : 0);
+      u_axil.post_write(ADDR_CRC_POLY_A, $urandom(), 4'hF, 0, 0);
+      u_axil.post_read(ADDR_CRC_POLY_A, 8);
+      u_axil.post_read(ADDR_CRC_POLY_B, 0);
       repeat (24) @(posedge aclk);
       if ((u_axil.aw_taken.size() != write + 1) || (u_axil.w_taken.size() != write + 1) || !s_axil_bvalid ||
           (s_axil_awvalid != (round != 2)) || (s_axil_wvalid != (round != 1))) begin
@@ -973,12 +923,12 @@ module tb;
                                            s_axil_bvalid, s_axil_awvalid, s_axil_wvalid));
       end
       u_axil.b_hold = 1'b0;
-      overlap_read(ADDR_CRC_POLY_A, 0);
-      overlap_read(ADDR_CRC_POLY_B, 0);
+      u_axil.post_read(ADDR_CRC_POLY_A, 0);
+      u_axil.post_read(ADDR_CRC_POLY_B, 0);
       overlap_check($sformatf("%s, response held, round %0d", where, round));
       if (test_over) return;
-      overlap_read(ADDR_CRC_POLY_A, 0);
-      overlap_read(ADDR_CRC_POLY_B, 0);
+      u_axil.post_read(ADDR_CRC_POLY_A, 0);
+      u_axil.post_read(ADDR_CRC_POLY_B, 0);
       overlap_check($sformatf("%s, after the held writes, round %0d", where, round));
       if (test_over) return;
     end
@@ -989,10 +939,10 @@ module tb;
       int unsigned read;
       logic [11:0] addr;
       addr  = (round % 2) ? ADDR_CRC_POLY_B : ADDR_CRC_POLY_A;
-      write = overlap_write_addr.size();
-      read  = overlap_read_addr.size();
-      overlap_write(addr, $urandom(), 4'hF, round / 2, round / 2);
-      overlap_read(addr, round / 2);
+      write = u_axil.write_addr.size();
+      read  = u_axil.read_addr.size();
+      u_axil.post_write(addr, $urandom(), 4'hF, round / 2, round / 2);
+      u_axil.post_read(addr, round / 2);
       overlap_check($sformatf("%s, read and write together, round %0d", where, round));
       if (test_over) return;
       if ((u_axil.ar_taken[read] != u_axil.aw_taken[write]) || (u_axil.ar_taken[read] != u_axil.w_taken[write])) begin
@@ -1033,9 +983,9 @@ module tb;
       u_axil.b_hold          = hold;
       repeat ($urandom_range(1, 12)) begin
         if ($urandom_range(1)) begin
-          overlap_write(overlap_random_addr(), $urandom(), 4'($urandom()), $urandom_range(4), $urandom_range(4));
+          u_axil.post_write(overlap_random_addr(), $urandom(), 4'($urandom()), $urandom_range(4), $urandom_range(4));
         end else begin
-          overlap_read(overlap_random_addr(), $urandom_range(4));
+          u_axil.post_read(overlap_random_addr(), $urandom_range(4));
         end
         repeat ($urandom_range(2)) @(posedge aclk);
       end
@@ -1080,7 +1030,7 @@ module tb;
         if (offset > err_high) err_high = offset;
       end
       $display("TB overlap: %0d writes, %0d reads, reads from %0d to %0d cycles after bvalid rose on CRC_POLY_B and from %0d to %0d on ERR_STATUS",
-               overlap_write_addr.size(), overlap_read_addr.size(), poly_low, poly_high, err_low, err_high);
+               u_axil.write_addr.size(), u_axil.read_addr.size(), poly_low, poly_high, err_low, err_high);
     end
   endtask
 
