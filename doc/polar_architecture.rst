@@ -72,30 +72,33 @@ descriptor only, so its status beat keeps its place.
 The following table gives the unit interfaces of the job flow. A valid/ready
 pair transfers when both are high. A pulse is high for one cycle.
 
-==================================  ====  ======================================
-Signal                              Kind  Content
-==================================  ====  ======================================
-ingress_construct_desc_valid/ready  pair  Descriptor (``polar_desc_t``) with
-                                          the bank set, map unset
-ingress_chmem_wr_*                  port  valid, bank, half, beat (16 values
-                                          at offset 16 beat of the half), data
-ingress_sched_load_valid            pulse The load of the oldest loading job
-                                          ended: bank, err (NONE, SHORT or LONG)
-sched_ingress_bank_free_valid       pulse Channel bank freed: bank
-construct_sched_job_valid/ready     pair  Descriptor with the map set
-sched_construct_map_free_valid      pulse Map buffer freed: index
-sched_construct_*/construct_sched_*  read Leaf type of (map, leaf) and rate-0
-                                          flag of (map, stage, node), both
-                                          combinational
-sched_egress_token_valid/ready      pair  Job token (``polar_token_t``) in job
-                                          order, pushed when the job starts
-                                          its decode or passes as status-only
-egress_sched_tbuf_free_valid        pulse Traceback buffer freed: index
-list_egress_tb_wr_*                 port  valid, buffer, row, data: one row per
-                                          information leaf
-list_egress_result_*                port  valid, buffer, result record
-                                          (``polar_result_t``)
-==================================  ====  ======================================
+======================================  =====  ==================================
+Signal                                  Kind   Content
+======================================  =====  ==================================
+ingress_construct_desc_valid, _ready    pair   Descriptor (``polar_desc_t``) with
+                                               the bank set, map unset
+ingress_chmem_wr_*                      port   valid, bank, half, beat (16 values
+                                               at offset 16 beat of the half),
+                                               data
+ingress_sched_load_valid                pulse  The load of the oldest loading job
+                                               ended: bank, err (NONE, SHORT or
+                                               LONG)
+sched_ingress_bank_free_valid           pulse  Channel bank freed: bank
+construct_sched_job_valid, _ready       pair   Descriptor with the map set
+sched_construct_map_free_valid          pulse  Map buffer freed: index
+sched_construct_*, construct_sched_*    read   Leaf type of (map, leaf) and
+                                               rate-0 flag of (map, stage, node),
+                                               both combinational
+sched_egress_token_valid, _ready        pair   Job token (``polar_token_t``) in
+                                               job order, pushed when the job
+                                               starts its decode or passes as
+                                               status-only
+egress_sched_tbuf_free_valid            pulse  Traceback buffer freed: index
+list_egress_tb_wr_*                     port   valid, buffer, row, data: one row
+                                               per information leaf
+list_egress_result_*                    port   valid, buffer, result record
+                                               (``polar_result_t``)
+======================================  =====  ==================================
 
 A load ends when the job's last expected beat is taken (with or without
 ``tlast``), or at an early ``tlast``. A LONG job's remaining beats are then

@@ -266,13 +266,13 @@ section 3.3 are forced, whatever the stream holds there.
 The following table gives the widths of the decoder. Every value is two's
 complement unless marked unsigned.
 
-=============  ========  ======================================================
-Value          Width     Range
-=============  ========  ======================================================
-Channel        CH_W = 6  [-31, +31], CH_MAX = 31
-Stage LLR      LLR_W = 8 [-127, +127], LLR_MAX = 127
-Path metric    17        Unsigned, at most N x 127 = 130,048
-=============  ========  ======================================================
+=============  ==========  ====================================================
+Value          Width       Range
+=============  ==========  ====================================================
+Channel        CH_W = 6    [-31, +31], CH_MAX = 31
+Stage LLR      LLR_W = 8   [-127, +127], LLR_MAX = 127
+Path metric    17          Unsigned, at most N x 127 = 130,048
+=============  ==========  ====================================================
 
 The recommended input scaling is an LLR of 2 y / sigma^2 times the factor
 given in the architecture document, rounded to the nearest integer and
