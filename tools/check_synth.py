@@ -23,6 +23,11 @@ BLOCK_UNITS = {
         "V2C FIFO": re.compile(r"^u_cnu\.u_upd\.u_fifo\."),
         "hard-bit halves": re.compile(r"^u_egress\.u_halves\."),
     },
+    "polar": {
+        "traceback buffers": re.compile(r"^u_egress\.u_tbufs\."),
+    },
+    # one polar decoder unit alone, which holds no macro
+    "polar_unit": {},
 }
 MACRO_CELL = re.compile(r"^\s*(fake(?:ram7|regfile)_\d+x\d+)\s+\\?(\S+)")
 WORKER_LIFO = re.compile(r"^g_worker\[(\d+)\]\.u_siso\.u_lifo\.")

@@ -72,6 +72,27 @@ ldpc-synth:
 ldpc-synth-z96:
 	$(call SYN_RUN,$(SYN_BUILD)/ldpc-z96,$(LDPC_RTL_Z96_F),$(LDPC_SYN_UNITS),dzg_ldpc,$(LDPC_SYN_SDC),ldpc)
 
+# Polar decoder at full size, and its pe and list units alone
+POLAR_SYN_SDC      := syn/dzg_polar_synth.sdc
+POLAR_UNIT_SYN_SDC := syn/dzg_polar_unit_synth.sdc
+
+# a unit's own file list: the package, then the unit's files
+POLAR_UNIT_LIST = mkdir -p $(SYN_BUILD) && \
+                  { echo rtl/dzg_polar_pkg.sv; ls $(2); } > $(SYN_BUILD)/polar-$(1).f
+
+.PHONY: polar-synth polar-synth-pe polar-synth-list
+
+polar-synth:
+	$(call SYN_RUN,$(SYN_BUILD)/polar,$(POLAR_RTL_F),,dzg_polar,$(POLAR_SYN_SDC),polar)
+
+polar-synth-pe:
+	$(call POLAR_UNIT_LIST,pe,rtl/dzg_polar_pe*.sv)
+	$(call SYN_RUN,$(SYN_BUILD)/polar-pe,$(SYN_BUILD)/polar-pe.f,,dzg_polar_pe,$(POLAR_UNIT_SYN_SDC),polar_unit)
+
+polar-synth-list:
+	$(call POLAR_UNIT_LIST,list,rtl/dzg_polar_list*.sv)
+	$(call SYN_RUN,$(SYN_BUILD)/polar-list,$(SYN_BUILD)/polar-list.f,,dzg_polar_list,$(POLAR_UNIT_SYN_SDC),polar_unit)
+
 # ---------------------------------------------------------------------------
 # Layout: NW = 8 and LDPC Z_MAX = 96 through the OpenROAD flow, both corners
 # ---------------------------------------------------------------------------
