@@ -616,6 +616,7 @@ module tb;
         else soft_reset_end(command.where);
       end
       "B":     output_stall_until_backpressure(int'(command.addr), command.where);
+      "T":     output_stall_until_loaded(int'(command.addr), command.where);
       "E":     u_source.packet_budget = int'(value);
       "O":     axil_overlap(command.where);
       default: dzg_tb_pkg::report_error({command.where, ": unknown operation ", command.op});
@@ -1004,7 +1005,7 @@ module tb;
     u_sink.hold = 1'b1;
     start       = cycle;
     run         = 0;
-    while ((run < refused_cycles) && (cycle - start < STALL_LIMIT) && !test_over) begin
+    while ((run < refused_cycles) && (cycle - start < STALL_LIMIT) && !u_source.idle() && !test_over) begin
       @(posedge aclk);
       run = (s_axis_tvalid && !s_axis_tready) ? run + 1 : 0;
     end
@@ -1016,6 +1017,28 @@ module tb;
       $display("TB output held %0d cycles until the input was refused for %0d cycles, %0d jobs out, %0d input beats queued",
                cycle - start, refused_cycles, u_scoreboard.job_index, u_source.beats.size());
     end
+  endtask
+
+  // Hold the output until every input beat has been taken, or the input has
+  // been refused for LOADED_REFUSALS cycles in a row, and the given number of
+  // cycles more, so that decoded jobs pile up behind it.
+  localparam int LOADED_REFUSALS = 1000;
+
+  task automatic output_stall_until_loaded(input int unsigned extra_cycles, input string where);
+    longint      start;
+    int unsigned run;
+    u_sink.hold = 1'b1;
+    start       = cycle;
+    run         = 0;
+    while (!u_source.idle() && (run < LOADED_REFUSALS) && (cycle - start < STALL_LIMIT) && !test_over) begin
+      @(posedge aclk);
+      run = (s_axis_tvalid && !s_axis_tready) ? run + 1 : 0;
+    end
+    repeat (extra_cycles) @(posedge aclk);
+    u_sink.hold = 1'b0;
+    $display("TB output held %0d cycles, %0d cycles after the input %s, %0d jobs out, %0d input beats queued",
+             cycle - start, extra_cycles, u_source.idle() ? "was taken" : "stopped", u_scoreboard.job_index,
+             u_source.beats.size());
   endtask
 
   // ===========================================================================

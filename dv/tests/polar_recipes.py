@@ -1,0 +1,653 @@
+#!/usr/bin/env python3
+# =============================================================================
+# polar_recipes.py : job mixes of the polar decoder top-level tests
+# =============================================================================
+
+import argparse
+import math
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+MODEL = os.path.join(os.path.dirname(HERE), "polar", "model")
+sys.path.insert(0, MODEL)
+
+import numpy as np  # noqa: E402
+
+import nr_polar  # noqa: E402
+import polar_model  # noqa: E402
+import polar_vectors  # noqa: E402
+from polar_model import ERR_SHORT, ERR_LONG  # noqa: E402
+
+LISTS = (1, 2, 4, 8)
+
+# Es/N0 above 10 log10(K / E) at which a list of eight fails now and then
+SNR_MARGIN = 1.0
+
+
+# =============================================================================
+# Job helpers
+# =============================================================================
+
+class Draw:
+    """Consecutive tags from a random start and one noise seed per job."""
+
+    def __init__(self, rng, l_max):
+        self.rng = rng
+        self.l_max = l_max
+        self.value = int(rng.integers(0, 0x10000))
+
+    def tag(self):
+        self.value = (self.value + 1) & 0xFFFF
+        return self.value
+
+    def seed(self):
+        return int(self.rng.integers(1 << 31))
+
+    def lst(self, limit=8):
+        return int(self.rng.choice([size for size in LISTS if size <= min(limit, self.l_max)]))
+
+
+def working_snr(a, e):
+    p = nr_polar.derive(a, e)
+    return 10.0 * math.log10(p.k / e) + SNR_MARGIN
+
+
+def job(draw, a, e, lst=None, snr="working", **options):
+    """A job with a fresh tag and noise. snr None is noise-free, "working"
+    picks an Es/N0 at which the code fails now and then."""
+    lst = min(lst or draw.lst(), draw.l_max)
+    if snr == "working":
+        snr = working_snr(a, e)
+    return polar_vectors.make_job(draw.tag(), a, e, lst, seed=draw.seed(), snr_db=snr, l_max=draw.l_max,
+                                  **options)
+
+
+def job_with(draw, accept, a, e, lst, snr, tries=400, **options):
+    """The first job whose model result passes accept, trying fresh noise."""
+    for _ in range(tries):
+        candidate = job(draw, a, e, lst, snr=snr, **options)
+        if accept(candidate.result):
+            return candidate
+    raise SystemExit("no job of A = %d E = %d list %d fits after %d tries" % (a, e, lst, tries))
+
+
+def llr_job(draw, a, e, lst, llrs, **options):
+    return polar_vectors.make_job(draw.tag(), a, e, min(lst, draw.l_max), llrs=llrs, l_max=draw.l_max, **options)
+
+
+def header_job(draw, a, e, lst, reserved=0):
+    """A job from raw header fields, legal or not, with random LLRs."""
+    return polar_vectors.make_job(draw.tag(), a, e, lst, seed=draw.seed(), reserved=reserved, l_max=draw.l_max,
+                                  llrs=None if polar_model.header_error(a, e, lst, reserved, draw.l_max)
+                                  else draw.rng.integers(-128, 128, nr_polar.derive(a, e).size))
+
+
+def small_job(draw, **options):
+    """A short decoded job, for filling between others."""
+    a = int(draw.rng.integers(12, 60))
+    p = nr_polar.derive(a, a + 40)
+    e = int(draw.rng.integers(p.k + p.n_pc + 4, 200))
+    return job(draw, a, e, **options)
+
+
+def find_code(accept, a_values, e_values):
+    """The first legal (A, E) of the ranges, A first, whose parameters pass."""
+    for a in a_values:
+        for e in e_values:
+            try:
+                p = nr_polar.derive(a, e)
+            except ValueError:
+                continue
+            if accept(p):
+                return a, e
+    raise SystemExit("no code fits the ranges")
+
+
+def n_of(a, e):
+    return nr_polar.derive(a, e).size
+
+
+# =============================================================================
+# First-priority recipes
+# =============================================================================
+
+def a501_e1024_l8(draw):
+    return [job(draw, 501, 1024, 8, snr=working_snr(501, 1024) + offset)
+            for offset in (0.0, -0.5, 0.5, -1.0)]
+
+
+def a19_e64_l8(draw):
+    return [job(draw, 19, 64, 8, snr=working_snr(19, 64) + offset)
+            for offset in (0.0, -1.0, -2.0, 0.5, -1.5, -3.0, 1.0, -0.5)]
+
+
+def pc_noise_free(draw):
+    return [job(draw, a, e, lst, snr=None)
+            for a, e in ((12, 32), (19, 64), (16, 240))
+            for lst in LISTS if lst <= draw.l_max]
+
+
+# =============================================================================
+# Codes
+# =============================================================================
+
+def rate_modes(draw):
+    """Every rate-matching mode and its boundaries, noisy."""
+    codes = [
+        find_code(lambda p: p.mode == nr_polar.REPETITION and p.e > p.size, (40,), range(129, 400)),
+        (501, 1024),                                                                    # E = N
+        find_code(lambda p: p.mode == nr_polar.PUNCTURING and p.e == p.size - 1, (30,), range(100, 300)),
+        find_code(lambda p: p.mode == nr_polar.SHORTENING and p.e == p.size - 1, (200,), range(200, 600)),
+        find_code(lambda p: p.mode == nr_polar.PUNCTURING and 4 * p.e >= 3 * p.size, (40,), range(150, 256)),
+        find_code(lambda p: p.mode == nr_polar.PUNCTURING and 4 * p.e < 3 * p.size, (40,), range(129, 256)),
+        find_code(lambda p: p.mode == nr_polar.PUNCTURING and 4 * p.e == 3 * p.size, (40,), range(129, 256)),
+        find_code(lambda p: 16 * p.k == 7 * p.e, range(20, 200), (160, 320, 480)),     # 16K = 7E, puncturing
+        find_code(lambda p: 16 * p.k == 7 * p.e + 16, range(20, 200), (160, 320, 480)),  # one bit above
+        (200, 400),                                                                     # shortening
+    ]
+    if len({nr_polar.derive(a, e).mode for a, e in codes}) != 3:
+        raise SystemExit("rate_modes lacks a mode")
+    return [job(draw, a, e, LISTS[index % 4]) for index, (a, e) in enumerate(codes)]
+
+
+def code_edges(draw):
+    """A = 12 and 1,012, A = 19 and 20, N = 32 and 1,024, E = 8,192."""
+    return [job(draw, 12, 32, 8),
+            job(draw, 12, 31, 4),
+            job(draw, 1012, 1023, 8),
+            job(draw, 1012, 8192, 2, snr=working_snr(1012, 8192) - 1.0),
+            job(draw, 12, 8192, 8, snr=-18.0),
+            job(draw, 19, 64, 2),
+            job(draw, 20, 64, 8),
+            job(draw, 19, 120, 1),
+            job(draw, 20, 120, 4),
+            job(draw, 501, 1024, 1)]
+
+
+def pc_wm(draw):
+    """n_PC^wm of 0 and 1 on both sides of E - K + 3 = 192, noisy."""
+    jobs = []
+    for a in (12, 16, 19):
+        k = a + 6
+        for e in (k + 189, k + 190):
+            jobs.append(job(draw, a, e, (4, 8)[e - k - 189]))
+    jobs += [job(draw, 16, 240, lst) for lst in LISTS]
+    wm = [nr_polar.derive(j.a, j.e).n_wm for j in jobs]
+    if set(wm) != {0, 1}:
+        raise SystemExit("pc_wm lacks a weight case")
+    return jobs
+
+
+def lists(draw):
+    """Every list size on three codes, at an Es/N0 where the lists differ."""
+    return [job(draw, a, e, lst, snr=working_snr(a, e) - 1.0)
+            for a, e in ((40, 200), (200, 400), (100, 512)) for lst in LISTS]
+
+
+# =============================================================================
+# Special inputs
+# =============================================================================
+
+def all_zero(draw):
+    """Every candidate ties on an all-zero input."""
+    return [llr_job(draw, a, e, lst, np.zeros(n_of(a, e), dtype=np.int64))
+            for a, e, lst in ((12, 32, 8), (19, 64, 4), (16, 240, 8), (200, 400, 8), (501, 1024, 2),
+                              (40, 150, 1))]
+
+
+def max_llr(draw):
+    """+127 and -128 on every position, and random signs at full magnitude."""
+    jobs = []
+    for a, e, lst in ((501, 1024, 8), (12, 32, 8), (200, 400, 4), (19, 100, 8)):
+        size = n_of(a, e)
+        jobs.append(llr_job(draw, a, e, lst, np.full(size, 127)))
+        jobs.append(llr_job(draw, a, e, lst, np.full(size, -128)))
+        jobs.append(llr_job(draw, a, e, lst, np.where(draw.rng.integers(0, 2, size) == 1, 127, -128)))
+    return jobs
+
+
+def noise_only(draw):
+    """Gaussian noise with no codeword, so the metric is large and the CRC
+    mostly fails."""
+    jobs = []
+    for a, e, lst, spread in ((501, 1024, 8, 20.0), (19, 64, 8, 10.0), (200, 400, 4, 40.0), (12, 32, 1, 5.0)):
+        size = n_of(a, e)
+        llrs = np.clip(np.rint(draw.rng.normal(0.0, spread, size)), -128, 127).astype(np.int64)
+        jobs.append(llr_job(draw, a, e, lst, llrs))
+    return jobs
+
+
+def crc_rank(draw):
+    """The CRC passes only on a path of rank above 0, and no path passes."""
+    jobs = [job_with(draw, lambda r: r.crc_pass and r.rank > 0, 12, 32, 8, snr=-3.0),
+            job_with(draw, lambda r: r.crc_pass and r.rank > 0, 40, 200, 8, snr=working_snr(40, 200) - 2.0),
+            job_with(draw, lambda r: not r.crc_pass, 501, 1024, 8, snr=working_snr(501, 1024) - 2.0),
+            job_with(draw, lambda r: not r.crc_pass, 19, 64, 4, snr=-8.0)]
+    jobs.insert(2, small_job(draw))
+    return jobs
+
+
+# =============================================================================
+# Mixes
+# =============================================================================
+
+def mix(draw, count):
+    """Random legal jobs of every size and list, noisy or noise-free."""
+    jobs = []
+    for _ in range(count):
+        if draw.rng.random() < 0.2:
+            a = int(draw.rng.integers(200, 1013))
+        else:
+            a = int(draw.rng.integers(12, 200))
+        p = nr_polar.derive(a, 4 * a)
+        e = int(draw.rng.integers(p.k + p.n_pc, min(p.k * 4, 1400) + 1))
+        snr = None if draw.rng.random() < 0.2 else working_snr(a, e) + float(draw.rng.uniform(-1.5, 1.0))
+        jobs.append(job(draw, a, e, snr=snr))
+    return jobs
+
+
+def mixed(draw):
+    return mix(draw, 16)
+
+
+def held_results(draw):
+    """Different results queued behind a stalled output: a pass, a CRC
+    failure, a reject, a pass at rank above 0, list sizes 1 to 8."""
+    return [job(draw, 40, 200, 8),
+            job_with(draw, lambda r: not r.crc_pass, 19, 64, 4, snr=-8.0),
+            header_job(draw, 11, 64, 8),
+            job_with(draw, lambda r: r.crc_pass and r.rank > 0, 12, 32, 8, snr=-3.0),
+            job(draw, 100, 256, 1, snr=None),
+            job(draw, 200, 400, 2),
+            job(draw, 30, 120, 8),
+            job(draw, 12, 32, 4)]
+
+
+def alt_stall(draw):
+    jobs = []
+    for index in range(16):
+        if index % 2 == 0:
+            jobs.append(job(draw, 501, 1024, 8))
+        else:
+            jobs.append(job(draw, 12, 32, 1, snr=None))
+    return jobs
+
+
+# =============================================================================
+# Throughput
+# =============================================================================
+
+def tput_a501(draw):
+    return [job(draw, 501, 1024, 8) for _ in range(6)]
+
+
+def tput_a19(draw):
+    return [job(draw, 19, 64, 8) for _ in range(16)]
+
+
+def tput_alt(draw):
+    jobs = []
+    for _ in range(5):
+        jobs.append(job(draw, 501, 1024, 8))
+        jobs.append(job(draw, 12, 32, 1))
+    return jobs
+
+
+def latency(draw):
+    return [job(draw, 501, 1024, 8) for _ in range(2)]
+
+
+def input_rate(draw):
+    """Two noise-free jobs at every code length, for +LOAD_GROUP=2."""
+    jobs = []
+    for n in (32, 64, 128, 256, 512, 1024):
+        a = max(12, n // 4 - 11)
+        if n_of(a, n) != n:
+            raise SystemExit("no code of N = %d" % n)
+        jobs += [job(draw, a, n, 1, snr=None), job(draw, a, n, 2, snr=None)]
+    return jobs
+
+
+# =============================================================================
+# Errors
+# =============================================================================
+
+def bad_headers(draw):
+    """Every header error code, both length errors, several failures at
+    once, and two early tlasts in a row followed by good jobs."""
+    l_max = draw.l_max
+    errors = [
+        header_job(draw, 11, 64, 8),                     # 1
+        header_job(draw, 1013, 2000, 8),                 # 1
+        header_job(draw, 0xFFFF, 0, 8),                  # 1 before 2
+        header_job(draw, 0x010C, 64, 8),                 # 1, low byte legal
+        header_job(draw, 19, 27, 8),                     # 2, E = K + n_PC - 1
+        header_job(draw, 20, 30, 8),                     # 2, E = K - 1
+        header_job(draw, 12, 8193, 8),                   # 2
+        header_job(draw, 12, 0xFFFF, 3),                 # 2 before 3
+        header_job(draw, 12, 32, 3),                     # 3
+        header_job(draw, 12, 32, 0),                     # 3
+        header_job(draw, 12, 32, 16),                    # 3
+        header_job(draw, 12, 32, 0x81, reserved=1),      # 3 before 4
+        header_job(draw, 12, 32, 1, reserved=1),         # 4, bit 56
+        header_job(draw, 40, 200, 2, reserved=1 << 71),  # 4, bit 127
+        job(draw, 40, 200, 2, extra=-1),                 # 5
+        job(draw, 501, 1024, 8, extra=-40),              # 5
+        job(draw, 19, 64, 4, extra=1),                   # 6
+        job(draw, 200, 400, 1, extra=3),                 # 6
+    ]
+    if l_max < 8:
+        errors.append(header_job(draw, 12, 32, 8))       # 3, above L_MAX
+    header_alone = polar_vectors.header_only_job(draw.tag(), 100, 256, 4, l_max=l_max)   # 5, header alone
+    errors.append(header_alone)
+
+    order = draw.rng.permutation(len(errors))
+    jobs = [small_job(draw)]
+    for index in order:
+        jobs.append(errors[int(index)])
+        if draw.rng.random() < 0.4:
+            jobs.append(small_job(draw))
+
+    # two early tlasts in a row, then good jobs
+    jobs += [job(draw, 30, 100, 4, extra=-2), job(draw, 12, 32, 8, extra=-1)]
+    jobs += [small_job(draw), job(draw, 501, 1024, 8), small_job(draw)]
+    codes = {j.result.err for j in jobs}
+    missing = set(range(1, 7)) - codes
+    if missing:
+        raise SystemExit("bad_headers lacks error codes %s" % sorted(missing))
+    return jobs
+
+
+# =============================================================================
+# Registers and resets
+# =============================================================================
+
+def axil_overlap(draw):
+    """One job of each error code 1 to 6 after a decoded one, so that
+    ERR_STATUS holds six bits for the write-one-to-clear cases."""
+    return [small_job(draw),
+            header_job(draw, 11, 64, 8),                  # 1
+            header_job(draw, 20, 30, 8),                  # 2
+            header_job(draw, 12, 32, 3),                  # 3
+            header_job(draw, 12, 32, 1, reserved=1),      # 4
+            job(draw, 40, 200, 2, extra=-1),              # 5
+            job(draw, 19, 64, 4, extra=1)]                # 6
+
+
+def regs_access(draw):
+    """Two rejected jobs, a long decode for the register traffic, then a
+    job that fails its CRC."""
+    return [header_job(draw, 0x010C, 64, 8),
+            job(draw, 40, 200, 2, extra=-2),
+            job(draw, 1012, 8192, 8, snr=None),
+            job_with(draw, lambda r: not r.crc_pass, 19, 64, 4, snr=-8.0),
+            small_job(draw, snr=None)]
+
+
+def reset_jobs(draw, count):
+    """A long decode first, then jobs of several output beats."""
+    jobs = [job(draw, 501, 1024, 8)]
+    for index in range(count - 1):
+        if index % 2 == 0:
+            jobs.append(job(draw, 300, 600, draw.lst()))
+        else:
+            jobs.append(small_job(draw))
+    return jobs
+
+
+def hard_reset(draw):
+    return reset_jobs(draw, 14)
+
+
+def soft_reset_input(draw):
+    return reset_jobs(draw, 8)
+
+
+def soft_reset_output(draw):
+    return reset_jobs(draw, 8)
+
+
+def soft_reset_decode(draw):
+    """A long decode, small jobs queued behind it, then ordinary jobs."""
+    jobs = [job(draw, 501, 1024, 8)]
+    jobs += [job(draw, 12, 32, 1, snr=None) for _ in range(3)]
+    jobs += reset_jobs(draw, 5)
+    return jobs
+
+
+def soft_held_status(draw):
+    """A rejected job among decoded ones, its status-only beat held."""
+    return [small_job(draw), header_job(draw, 20, 30, 8)] + reset_jobs(draw, 6)
+
+
+def soft_held_payload(draw):
+    return [job(draw, 300, 600, 4)] + reset_jobs(draw, 6)
+
+
+def soft_held_last(draw):
+    return [job(draw, 300, 600, 8)] + reset_jobs(draw, 6)
+
+
+# =============================================================================
+# Accuracy blocks
+# =============================================================================
+
+ACCURACY_BLOCKS = 10
+
+
+def accuracy40(draw):
+    """The first blocks of each accuracy point, drawn as the study draws them."""
+    import polar_accuracy
+    jobs = []
+    for point, (a, e, lst, llrs) in enumerate(polar_accuracy.blocks_for_rtl(ACCURACY_BLOCKS)):
+        for block in range(ACCURACY_BLOCKS):
+            jobs.append(polar_vectors.make_job((point << 8) | block, a, e, lst, llrs=llrs[block],
+                                               l_max=draw.l_max))
+    return jobs
+
+
+RECIPES = {
+    "a501_e1024_l8": a501_e1024_l8,
+    "a19_e64_l8": a19_e64_l8,
+    "pc_noise_free": pc_noise_free,
+    "rate_modes": rate_modes,
+    "code_edges": code_edges,
+    "pc_wm": pc_wm,
+    "lists": lists,
+    "all_zero": all_zero,
+    "max_llr": max_llr,
+    "noise_only": noise_only,
+    "crc_rank": crc_rank,
+    "mixed": mixed,
+    "held_results": held_results,
+    "alt_stall": alt_stall,
+    "tput_a501": tput_a501,
+    "tput_a19": tput_a19,
+    "tput_alt": tput_alt,
+    "latency": latency,
+    "input_rate": input_rate,
+    "bad_headers": bad_headers,
+    "axil_overlap": axil_overlap,
+    "regs_access": regs_access,
+    "hard_reset": hard_reset,
+    "soft_reset_input": soft_reset_input,
+    "soft_reset_output": soft_reset_output,
+    "soft_reset_decode": soft_reset_decode,
+    "soft_held_status": soft_held_status,
+    "soft_held_payload": soft_held_payload,
+    "soft_held_last": soft_held_last,
+    "accuracy40": accuracy40,
+}
+
+# =============================================================================
+# Commands
+# =============================================================================
+
+# commands.txt holds one command a line: trigger op addr data mask resp.
+#
+# Triggers: pre (before traffic), post (after the last output beat and the
+# final register checks), sN (N status beats from the start), and, counted
+# from the end of the previous command, iN (input beats, then an input
+# packet with four beats or more to go), oN (output beats, then an output
+# packet with a payload beat sent and three or more to go), dN (cycles in
+# which the job at the head of the output is decoding) and cN (cycles).
+#
+# Operations:
+#   W  write data with wstrb mask, expect response resp
+#   R  read, expect data under mask and response resp
+#   P  poll until the read data matches under mask
+#   D  idle for addr cycles
+#   A  check the phases in mask (bit 0 input packet, bit 1 output packet,
+#      bit 2 decoding)
+#   H  hard reset, aresetn low for addr cycles (phases in mask)
+#   S  soft reset: data 1 begins it (phases in mask), data 0 ends it
+#   B  hold the output until the input is refused for addr cycles in a row
+#   T  hold the output until every input beat is taken, and addr cycles more
+#   E  offer only the first data input packets (FFFFFFFF no limit)
+#   O  overlapping writes and reads on the register port, checked against
+#      a model of CTRL and ERR_STATUS
+# Data may name a value the testbench tallies: @config, @jobs_in,
+# @jobs_out, @jobs_err, @jobs_aborted, @crc_fails and @err_status.
+
+REG = {
+    "ID": 0x000,
+    "VERSION": 0x004,
+    "CONFIG": 0x008,
+    "CTRL": 0x00C,
+    "STATUS": 0x010,
+    "ERR_STATUS": 0x014,
+    "JOBS_IN": 0x018,
+    "JOBS_OUT": 0x01C,
+    "JOBS_ERR": 0x020,
+    "JOBS_ABORTED": 0x024,
+    "CRC_FAILS": 0x028,
+}
+
+RESET_VALUES = {
+    "ID": 0x445A504C,
+    "VERSION": 0x00000001,
+    "CONFIG": "@config",
+    "CTRL": 0,
+    "STATUS": 0,
+    "ERR_STATUS": 0,
+    "JOBS_IN": 0,
+    "JOBS_OUT": 0,
+    "JOBS_ERR": 0,
+    "JOBS_ABORTED": 0,
+    "CRC_FAILS": 0,
+}
+
+OKAY = 0
+SLVERR = 2
+
+PHASE_DECODING = 0x4
+
+
+def command(trigger, op, addr=0, data=0, mask=0xFFFFFFFF, resp=OKAY):
+    addr = REG.get(addr, addr)
+    data = data if isinstance(data, str) else "%08X" % (data & 0xFFFFFFFF)
+    return "%s %s %03X %s %08X %d" % (trigger, op, addr, data, mask, resp)
+
+
+def read(trigger, addr, value, mask=0xFFFFFFFF, resp=OKAY):
+    return command(trigger, "R", addr, value, mask, resp)
+
+
+def write(trigger, addr, value, strb=0xF, resp=OKAY):
+    return command(trigger, "W", addr, value, strb, resp)
+
+
+def regs_access_commands():
+    lines = [read("pre", name, value) for name, value in RESET_VALUES.items()]
+
+    # read-only registers answer OKAY and keep their value
+    lines += [write("pre", "ID", 0xFFFFFFFF), read("pre", "ID", RESET_VALUES["ID"]),
+              write("pre", "JOBS_OUT", 0x12345678), read("pre", "JOBS_OUT", 0),
+              write("pre", "CONFIG", 0), read("pre", "CONFIG", "@config"),
+              write("pre", "STATUS", 0xFFFFFFFF), read("pre", "STATUS", 0)]
+
+    # unmapped offsets answer SLVERR and read zero; low address bits ignored
+    for addr in (0x02C, 0x030, 0x100, 0xFFC):
+        lines += [write("pre", addr, 0xFFFFFFFF, resp=SLVERR), read("pre", addr, 0, resp=SLVERR)]
+    lines += [read("pre", 0x003, RESET_VALUES["ID"]), read("pre", 0x00A, "@config"),
+              read("pre", 0x02B, 0), read("pre", 0x02D, 0, resp=SLVERR)]
+
+    # reserved CTRL bits and clear_counters read zero
+    lines += [write("pre", "CTRL", 0xFFFFFFFC), read("pre", "CTRL", 0),
+              write("pre", "CTRL", 0x2), read("pre", "CTRL", 0)]
+
+    # while the third job decodes, with the input held after it
+    lines += [command("pre", "E", data=3),
+              command("d40", "A", mask=PHASE_DECODING),
+              read("c0", "ID", RESET_VALUES["ID"]),
+              read("c0", "VERSION", RESET_VALUES["VERSION"]),
+              read("c0", "CONFIG", "@config"),
+              read("c0", 0x040, 0, resp=SLVERR),
+              write("c0", 0x040, 0x1, resp=SLVERR),
+              read("c0", "STATUS", 0x1, mask=0xF),
+              read("c0", "JOBS_IN", 3),
+              read("c0", "JOBS_OUT", 2),
+              read("c0", "JOBS_ERR", 2),
+              read("c0", "JOBS_ABORTED", 0),
+              read("c0", "CRC_FAILS", 0),
+              read("c0", "ERR_STATUS", "@err_status"),
+              read("c0", "ERR_STATUS", 0x22),
+              write("c0", "ERR_STATUS", 0x00000002),
+              read("c0", "ERR_STATUS", "@err_status"),
+              read("c0", "ERR_STATUS", 0x20),
+              write("c0", "ERR_STATUS", 0x00000020, strb=0x2),
+              read("c0", "ERR_STATUS", 0x20),
+              write("c0", "ERR_STATUS", 0xFFFFFFFF, strb=0x1),
+              read("c0", "ERR_STATUS", 0),
+              write("c0", "CTRL", 0x2),
+              read("c0", "CTRL", 0),
+              read("c0", "JOBS_IN", 0),
+              read("c0", "JOBS_OUT", 0),
+              read("c0", "JOBS_ERR", 0),
+              command("c0", "A", mask=PHASE_DECODING),
+              command("c0", "E", data=0xFFFFFFFF),
+              read("s4", "CRC_FAILS", 1)]
+    return lines
+
+
+COMMANDS = {
+    "alt_stall": lambda: [command("c1", "B", 3000)],
+    "held_results": lambda: [command("c1", "T", 6000)],
+    "axil_overlap": lambda: [command("post", "O", mask=0)],
+    "regs_access": regs_access_commands,
+}
+
+COMMANDS_HEADER = "# trigger op addr data mask resp"
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the vectors and commands of a polar test recipe.")
+    parser.add_argument("--recipe", required=True, choices=list(RECIPES))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--l-max", "--nw", dest="l_max", type=int, default=polar_model.L_MAX,
+                        help="L_MAX of the build under test")
+    args = parser.parse_args()
+
+    draw = Draw(np.random.default_rng(args.seed), args.l_max)
+    jobs = RECIPES[args.recipe](draw)
+    polar_vectors.write_vectors(jobs, args.out)
+    with open(os.path.join(args.out, "commands.txt"), "w") as handle:
+        handle.write(COMMANDS_HEADER + "\n")
+        for line in COMMANDS.get(args.recipe, lambda: [])():
+            handle.write(line + "\n")
+
+    results = [j.result for j in jobs]
+    print("%s: %d jobs, %d rejected, %d CRC failures, ranks %s, %d input beats, %d output beats, written to %s"
+          % (args.recipe, len(jobs), sum(r.err != 0 for r in results),
+             sum(r.err == 0 and not r.crc_pass for r in results), sorted({r.rank for r in results}),
+             sum(len(j.inputs) for j in jobs), sum(len(j.expected) for j in jobs), args.out))
+
+
+if __name__ == "__main__":
+    main()
