@@ -247,20 +247,21 @@ class ListWalk:
         self.pc = np.zeros(shape, dtype=np.int64)
         self.active = 1
         self.trace = []
+        self.rows = np.arange(self.blocks)[:, None]
         self.slots = np.broadcast_to(np.arange(lst), shape)
 
     # held arrays
 
     def put(self, key, array):
-        self.held[key] = [array, np.broadcast_to(np.arange(self.lst), (self.blocks, self.lst))]
+        self.held[key] = [array, self.slots]
 
     def get(self, key):
         array, slot = self.held[key]
-        return np.take_along_axis(array, slot[:, :, None], axis=1)
+        return array[self.rows, slot]
 
     def move(self, parent):
         for entry in self.held.values():
-            entry[1] = np.take_along_axis(entry[1], parent, axis=1)
+            entry[1] = entry[1][self.rows, parent]
 
     # walk
 
@@ -334,11 +335,11 @@ class ListWalk:
 
         # carry the parent registers, then shift in the bit
         self.pm = metric[rows, 2 * parent + bit].astype(self.arith.dtype)
-        crc = np.take_along_axis(self.crc, parent, axis=1)
+        crc = self.crc[rows, parent]
         length = self.cons.params.l_crc
         feedback = ((crc >> (length - 1)) & 1) ^ bit
         self.crc = ((crc << 1) & ((1 << length) - 1)) ^ np.where(feedback == 1, self.cons.params.poly, 0)
-        self.pc = rotate(np.take_along_axis(self.pc, parent, axis=1), 1) ^ bit
+        self.pc = rotate(self.pc[rows, parent], 1) ^ bit
         self.move(parent)
         self.trace.append((parent, bit))
         self.active = keep
@@ -424,6 +425,12 @@ class Result:
         out.append((self.status(), 1, 1))
         self.beats = out
         return out
+
+
+def aborted_status(tag):
+    """Status beat that closes a payload already on the output at a soft reset."""
+    return pack_fields(dict(tag=tag, crc_pass=0, aborted=1, err=ERR_ABORTED, rank=0, list=0, metric=0),
+                       STATUS_FIELDS)
 
 
 def run_job(tag, a, e, lst, reserved, llr_bytes, length_error=None, ch_w=CH_W, llr_w=LLR_W,
