@@ -266,4 +266,21 @@ package dzg_polar_pkg;
     logic [TAG_W-1:0]   tag;
   } polar_status_t;
 
+  // ===========================================================================
+  // Egress job: traceback to output, in job order
+  // ===========================================================================
+
+  localparam int PHALF_W     = (HALVES > 1) ? $clog2(HALVES) : 1;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [ERR_W-1:0]   err;
+    logic [A_W-1:0]     a;
+    logic [LLOG_W-1:0]  list_log;
+    logic [PHALF_W-1:0] half;
+    logic               crc_pass;
+    logic [SLOT_W-1:0]  rank;
+    logic [PM_W-1:0]    metric;
+  } polar_egress_job_t;
+
 endpackage
