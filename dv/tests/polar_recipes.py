@@ -139,7 +139,7 @@ def rate_modes(draw):
         (501, 1024),                                                                    # E = N
         find_code(lambda p: p.mode == nr_polar.PUNCTURING and p.e == p.size - 1, (30,), range(100, 300)),
         find_code(lambda p: p.mode == nr_polar.SHORTENING and p.e == p.size - 1, (200,), range(200, 600)),
-        find_code(lambda p: p.mode == nr_polar.PUNCTURING and 4 * p.e >= 3 * p.size, (40,), range(150, 256)),
+        find_code(lambda p: p.mode == nr_polar.PUNCTURING and 4 * p.e > 3 * p.size, (40,), range(200, 256)),
         find_code(lambda p: p.mode == nr_polar.PUNCTURING and 4 * p.e < 3 * p.size, (40,), range(129, 256)),
         find_code(lambda p: p.mode == nr_polar.PUNCTURING and 4 * p.e == 3 * p.size, (40,), range(129, 256)),
         find_code(lambda p: 16 * p.k == 7 * p.e, range(20, 200), (160, 320, 480)),     # 16K = 7E, puncturing
@@ -155,8 +155,8 @@ def code_edges(draw):
     """A = 12 and 1,012, A = 19 and 20, N = 32 and 1,024, E = 8,192."""
     return [job(draw, 12, 32, 8),
             job(draw, 12, 31, 4),
-            job(draw, 1012, 1023, 8),
-            job(draw, 1012, 8192, 2, snr=working_snr(1012, 8192) - 1.0),
+            job(draw, 1012, 1023, 8, snr=8.0),
+            job(draw, 1012, 8192, 2, snr=-2.0),
             job(draw, 12, 8192, 8, snr=-18.0),
             job(draw, 19, 64, 2),
             job(draw, 20, 64, 8),
