@@ -438,12 +438,12 @@ ACCURACY_BLOCKS = 10
 
 def accuracy40(draw):
     """The first blocks of each accuracy point, drawn as the study draws them."""
-    import polar_accuracy
+    import accuracy
     jobs = []
-    for point, (a, e, lst, llrs) in enumerate(polar_accuracy.blocks_for_rtl(ACCURACY_BLOCKS)):
+    for point, (a, e, lst, llrs) in enumerate(accuracy.blocks_for_rtl(ACCURACY_BLOCKS)):
         for block in range(ACCURACY_BLOCKS):
-            jobs.append(polar_vectors.make_job((point << 8) | block, a, e, lst, llrs=llrs[block],
-                                               l_max=draw.l_max))
+            jobs.append(polar_vectors.make_job((point << 8) | block, a, e, min(lst, draw.l_max),
+                                               llrs=llrs[block], l_max=draw.l_max))
     return jobs
 
 
