@@ -321,14 +321,16 @@ def bad_headers(draw):
         header_job(draw, 11, 64, 8),                     # 1
         header_job(draw, 1013, 2000, 8),                 # 1
         header_job(draw, 0xFFFF, 0, 8),                  # 1 before 2
-        header_job(draw, 0x010C, 64, 8),                 # 1, low byte legal
+        header_job(draw, 0x040C, 64, 8),                 # 1, low ten bits legal
         header_job(draw, 19, 27, 8),                     # 2, E = K + n_PC - 1
         header_job(draw, 20, 30, 8),                     # 2, E = K - 1
         header_job(draw, 12, 8193, 8),                   # 2
+        header_job(draw, 12, 0x4020, 8),                 # 2, low fourteen bits legal
         header_job(draw, 12, 0xFFFF, 3),                 # 2 before 3
         header_job(draw, 12, 32, 3),                     # 3
         header_job(draw, 12, 32, 0),                     # 3
         header_job(draw, 12, 32, 16),                    # 3
+        header_job(draw, 12, 32, 0x84),                  # 3, low bits legal
         header_job(draw, 12, 32, 0x81, reserved=1),      # 3 before 4
         header_job(draw, 12, 32, 1, reserved=1),         # 4, bit 56
         header_job(draw, 40, 200, 2, reserved=1 << 71),  # 4, bit 127
@@ -378,7 +380,7 @@ def axil_overlap(draw):
 def regs_access(draw):
     """Two rejected jobs, a long decode for the register traffic, then a
     job that fails its CRC."""
-    return [header_job(draw, 0x010C, 64, 8),
+    return [header_job(draw, 0x040C, 64, 8),
             job(draw, 40, 200, 2, extra=-2),
             job(draw, 1012, 8192, 8, snr=None),
             job_with(draw, lambda r: not r.crc_pass, 19, 64, 4, snr=-8.0),
