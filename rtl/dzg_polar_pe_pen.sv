@@ -1,0 +1,103 @@
+// =============================================================================
+// dzg_polar_pe_pen.sv : rate-0 row capture and penalty sums
+// =============================================================================
+
+module dzg_polar_pe_pen
+  import dzg_polar_pkg::*;
+#(
+    parameter int SMALL_VALUES = P - 2
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            op_rate0_valid,
+    input  logic [STAGE_W-1:0]                              op_stage,
+    input  logic [  L_MAX-1:0][           P-1:0][LLR_W-1:0] rows_pen_value,
+    input  logic [  L_MAX-1:0][SMALL_VALUES-1:0][LLR_W-1:0] small_pen_value,
+    output logic [  L_MAX-1:0][       PEN_W-1:0]            pe_list_rate0_pen
+);
+
+  localparam int Levels = P_LOG;
+
+  typedef logic [P-1:0][LLR_W-1:0] lanes_t;
+
+  // ===========================================================================
+  // X: lanes of the node row
+  // ===========================================================================
+
+  // Lanes above a small node's 2^s values are zero, so they add nothing
+  logic   use_rows;
+  lanes_t lane_value[L_MAX];
+
+  assign use_rows = (op_stage >= STAGE_W'(P_LOG));
+
+  always_comb begin
+    for (int l = 0; l < L_MAX; l++) begin
+      lane_value[l] = {P * LLR_W{use_rows}} & rows_pen_value[l];
+      for (int s = 1; s < P_LOG; s++) begin
+        for (int m = 0; m < (1 << s); m++) begin
+          lane_value[l][m] |= {LLR_W{op_stage == STAGE_W'(s)}} & small_pen_value[l][(1<<s)-2+m];
+        end
+      end
+    end
+  end
+
+  logic   rate0_valid_e1;
+  lanes_t lane_value_e1  [L_MAX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate0_valid_e1 <= 1'b0;
+    end else begin
+      rate0_valid_e1 <= op_rate0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_rate0_valid) begin
+      lane_value_e1 <= lane_value;
+    end
+  end
+
+  // ===========================================================================
+  // X + 1: negative magnitudes, summed by a balanced tree
+  // ===========================================================================
+
+  logic [L_MAX-1:0][PEN_W-1:0] pen_sum;
+
+  for (genvar l = 0; l < L_MAX; l++) begin : gen_slot
+    logic [Levels:0][P-1:0][PEN_W-1:0] level_sum;
+
+    always_comb begin
+      level_sum = '0;
+      for (int m = 0; m < P; m++) begin
+        if (lane_value_e1[l][m][LLR_W-1]) begin
+          level_sum[0][m] = PEN_W'(~lane_value_e1[l][m]) + PEN_W'(1);
+        end
+      end
+      for (int k = 1; k <= Levels; k++) begin
+        for (int m = 0; m < (P >> k); m++) begin
+          level_sum[k][m] = level_sum[k-1][2*m] + level_sum[k-1][2*m+1];
+        end
+      end
+    end
+
+    assign pen_sum[l] = level_sum[Levels][0];
+  end
+
+  // ===========================================================================
+  // X + 2: penalty, zero without a rate-0 row
+  // ===========================================================================
+
+  logic [L_MAX-1:0][PEN_W-1:0] pen_e2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pen_e2 <= '0;
+    end else begin
+      pen_e2 <= rate0_valid_e1 ? pen_sum : '0;
+    end
+  end
+
+  assign pe_list_rate0_pen = pen_e2;
+
+endmodule
