@@ -49,10 +49,12 @@ module dzg_polar_egress
   polar_token_t               jobq_trace_token;
   logic                       trace_jobq_pop;
 
-  assign egress_sched_token_ready = (jobq_count_q != (JobPtrW + 1)'(JOBQ_DEPTH));
-  assign jobq_push                = sched_egress_token_valid && egress_sched_token_ready;
-  assign jobq_trace_valid         = (jobq_count_q != '0);
-  assign jobq_trace_token         = jobq_q[jobq_rd_ptr_q];
+  logic                       datapath_alive_q;
+
+  assign egress_sched_token_ready = datapath_alive_q && (jobq_count_q != (JobPtrW + 1)'(JOBQ_DEPTH));
+  assign jobq_push = sched_egress_token_valid && egress_sched_token_ready;
+  assign jobq_trace_valid = (jobq_count_q != '0);
+  assign jobq_trace_token = jobq_q[jobq_rd_ptr_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,8 +184,6 @@ module dzg_polar_egress
 
   // The output register and the register events sit on the hard reset, so a
   // beat held when the soft reset takes effect survives it
-  logic datapath_alive_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       datapath_alive_q <= 1'b0;
