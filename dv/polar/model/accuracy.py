@@ -50,10 +50,10 @@ SWEEP_SCALES = (2.0, 3.0, 4.0, 6.0, 8.0)
 
 # Es/N0 of the RTL blocks per point, near its 10% block-error figure
 RTL_SNR = {
-    'A501_E1024': -1.90,
-    'A200_E400':  -1.35,
-    'A40_E200':   -5.80,
-    'A16_E240':   -10.30,
+    'A501_E1024': -1.85,
+    'A200_E400':  -1.30,
+    'A40_E200':   -5.55,
+    'A16_E240':   -10.75,
 }
 
 

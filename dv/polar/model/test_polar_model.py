@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import numpy as np
 import pytest
 
+import accuracy
 import nr_polar
 import polar_float
 import polar_model
@@ -558,3 +559,26 @@ def test_stream_framing():
     assert np.array_equal(results[0].payload, payload)
     out = polar_model.output_beats(results)
     assert len(out) == 2 + 3 and [b[2] for b in out] == [0, 1, 1, 1, 1]
+
+
+# =============================================================================
+# Accuracy study
+# =============================================================================
+
+def test_crossing_interpolates_in_log():
+    assert accuracy.crossing([0.0, 1.0], [1.0, 0.01]) == pytest.approx(0.5)
+    assert accuracy.crossing([0.0, 1.0, 2.0], [0.5, 0.2, 0.05]) == pytest.approx(1.5)
+    assert accuracy.crossing([0.0, 1.0], [0.05, 0.01]) is None
+
+
+def test_accuracy_blocks_for_rtl():
+    blocks = list(accuracy.accuracy40())
+    assert len(blocks) == 40
+    assert [(a, e) for a, e, _, _ in blocks[::10]] == [(501, 1024), (200, 400), (40, 200), (16, 240)]
+    again = list(accuracy.accuracy40())
+    errors = 0
+    for (a, e, lst, llrs), (_, _, _, same) in zip(blocks, again):
+        assert lst == 8 and np.array_equal(llrs, same)
+        assert llrs.shape == (nr_polar.derive(a, e).size,) and -128 <= llrs.min() and llrs.max() <= 127
+        errors += not polar_model.run_job(0, a, e, lst, 0, llrs).crc_pass
+    assert 0 < errors < 20
