@@ -31,6 +31,8 @@ module dzg_polar_list
     output polar_result_t                              list_egress_result
 );
 
+  localparam int Pairs = (L_MAX > 1) ? L_MAX * (L_MAX - 1) / 2 : 1;
+
   // ===========================================================================
   // Job context
   // ===========================================================================
@@ -160,6 +162,7 @@ module dzg_polar_list
   // Selection (E1) and commit (E2)
   // ===========================================================================
 
+  logic [  Pairs-1:0][   MAG_W:0] gap;
   logic                           commit_e2;
   logic [2*L_MAX-1:0]             survive_e2;
   logic [  L_MAX-1:0]             hard_e2;
@@ -171,10 +174,13 @@ module dzg_polar_list
   logic [  L_MAX-1:0][ CRC_W-1:0] commit_crc_e2;
   logic [  L_MAX-1:0][  PC_W-1:0] commit_pc_e2;
 
-  dzg_polar_list_select u_select (
+  dzg_polar_list_select #(
+      .PAIRS(Pairs)
+  ) u_select (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .path_select_valid_e1       (info_e1),
+      .gap_select_gap             (gap),
       .path_select_pm             (pm_q),
       .path_select_active         (active_q),
       .path_select_list_log       (job_list_log_q),
@@ -235,8 +241,13 @@ module dzg_polar_list
     end
   end
 
+  logic [L_MAX-1:0]           pen_en;
+  logic [L_MAX-1:0][PM_W-1:0] pm_penalized;
+
   always_comb begin
     for (int l = 0; l < L_MAX; l++) begin
+      pen_en[l] = active_q[l] && (known_e1 || rate0_e2);
+      pm_penalized[l] = pm_q[l] + PM_W'(leaf_pen_e1[l]) + PM_W'(rate0_pen_e2[l]);
       if (sched_list_job_start) begin
         pm_next[l]  = '0;
         crc_next[l] = '0;
@@ -246,13 +257,12 @@ module dzg_polar_list
         crc_next[l] = commit_crc_e2[l];
         pc_next[l]  = commit_pc_e2[l];
       end else begin
-        pm_next[l] = pm_q[l] + PM_W'(leaf_pen_e1[l]) + PM_W'(rate0_pen_e2[l]);
+        pm_next[l] = pm_penalized[l];
         crc_next[l] = crc_q[l];
         pc_next[l] = pc_turned[l];
         pc_next[l][0] = pc_turned[l][0] && !op_pc_leaf;
       end
-      pm_en[l] = sched_list_job_start || (commit_e2 && commit_active_e2[l])
-          || (active_q[l] && (known_e1 || rate0_e2));
+      pm_en[l] = sched_list_job_start || (commit_e2 && commit_active_e2[l]) || pen_en[l];
     end
   end
 
@@ -272,6 +282,50 @@ module dzg_polar_list
       end
     end
   end
+
+  // ===========================================================================
+  // Metric gaps
+  // ===========================================================================
+
+  // The gaps follow the penalties in the same cycle, because an information
+  // leaf can select right after its sibling's penalty. After a commit they
+  // are taken from the metrics one cycle later, which keeps the slot
+  // assignment out of the gap subtraction. No penalty lands in that cycle,
+  // and the next selection comes a cycle after it at the earliest.
+  logic                       commit_e3;
+  logic                       gap_en;
+  logic [L_MAX-1:0][PM_W-1:0] gap_pm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_e3 <= 1'b0;
+    end else begin
+      commit_e3 <= commit_e2;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < L_MAX; l++) begin
+      if (sched_list_job_start) begin
+        gap_pm[l] = '0;
+      end else if (pen_en[l]) begin
+        gap_pm[l] = pm_penalized[l];
+      end else begin
+        gap_pm[l] = pm_q[l];
+      end
+    end
+  end
+
+  assign gap_en = sched_list_job_start || known_e1 || rate0_e2 || commit_e3;
+
+  dzg_polar_list_gap #(
+      .PAIRS(Pairs)
+  ) u_gap (
+      .clk             (clk),
+      .path_gap_en     (gap_en),
+      .path_gap_pm_next(gap_pm),
+      .gap_rank_gap    (gap)
+  );
 
   // active = min(2^i, L_job) after i information leaves
   assign active_next = sched_list_job_start ? L_MAX'(1) : commit_active_e2;

@@ -1,5 +1,5 @@
 // =============================================================================
-// dzg_polar_list_commit.sv : slot assignment and path registers of survivors
+// dzg_polar_list_commit.sv : path registers of the survivors after a leaf
 // =============================================================================
 
 module dzg_polar_list_commit
@@ -20,78 +20,19 @@ module dzg_polar_list_commit
     output logic [  L_MAX-1:0][  PC_W-1:0] commit_path_pc_e2
 );
 
-  localparam int RankW = $clog2(L_MAX + 1);
-
   // ===========================================================================
-  // Keepers, givers and free slots
+  // Slots
   // ===========================================================================
 
-  logic [L_MAX-1:0] keep_zero;
-  logic [L_MAX-1:0] keep_one;
-  logic [L_MAX-1:0] keeper;
-  logic [L_MAX-1:0] giver;
-  logic [L_MAX-1:0] free;
-
-  always_comb begin
-    for (int l = 0; l < L_MAX; l++) begin
-      keep_zero[l] = select_commit_survive_e2[2*l];
-      keep_one[l]  = select_commit_survive_e2[2*l+1];
-      keeper[l]    = keep_zero[l] || keep_one[l];
-      giver[l]     = keep_zero[l] && keep_one[l];
-      free[l]      = !keeper[l];
-    end
-  end
-
-  // ===========================================================================
-  // Giver to free slot
-  // ===========================================================================
-
-  // The k-th giver in slot order fills the k-th free slot
-  logic [L_MAX-1:0][RankW-1:0] giver_rank;
-  logic [L_MAX-1:0][RankW-1:0] free_rank;
-  logic [L_MAX-1:0][L_MAX-1:0] take;
-  logic [L_MAX-1:0]            taken;
-
-  always_comb begin
-    for (int l = 0; l < L_MAX; l++) begin
-      giver_rank[l] = '0;
-      free_rank[l]  = '0;
-      for (int m = 0; m < l; m++) begin
-        giver_rank[l] += RankW'(giver[m]);
-        free_rank[l] += RankW'(free[m]);
-      end
-    end
-    for (int j = 0; j < L_MAX; j++) begin
-      for (int g = 0; g < L_MAX; g++) begin
-        take[j][g] = free[j] && giver[g] && free_rank[j] == giver_rank[g];
-      end
-      taken[j] = |take[j];
-    end
-  end
-
-  // ===========================================================================
-  // Parent and bit of every slot
-  // ===========================================================================
-
-  // A slot that is neither kept nor taken points at itself with bit 0
   logic [L_MAX-1:0][L_MAX-1:0] parent_onehot;
 
-  always_comb begin
-    for (int j = 0; j < L_MAX; j++) begin
-      parent_onehot[j] = keeper[j] ? L_MAX'(1) << j : take[j];
-      if (!keeper[j] && !taken[j]) begin
-        parent_onehot[j] = L_MAX'(1) << j;
-      end
-      commit_path_parent_e2[j] = '0;
-      for (int g = 0; g < L_MAX; g++) begin
-        if (parent_onehot[j][g]) begin
-          commit_path_parent_e2[j] |= SLOT_W'(g);
-        end
-      end
-      commit_path_bit_e2[j] = keeper[j] ? !keep_zero[j] : taken[j];
-      commit_path_active_e2[j] = keeper[j] || taken[j];
-    end
-  end
+  dzg_polar_list_assign u_assign (
+      .select_assign_survive      (select_commit_survive_e2),
+      .assign_commit_active       (commit_path_active_e2),
+      .assign_commit_parent_onehot(parent_onehot),
+      .assign_commit_parent       (commit_path_parent_e2),
+      .assign_commit_bit          (commit_path_bit_e2)
+  );
 
   // ===========================================================================
   // Registers taken from the parent
@@ -102,10 +43,6 @@ module dzg_polar_list_commit
   logic [L_MAX-1:0]            parent_hard;
   logic [L_MAX-1:0][CRC_W-1:0] parent_crc;
   logic [L_MAX-1:0][ PC_W-1:0] parent_pc;
-  logic [L_MAX-1:0]            feedback;
-  logic [L_MAX-1:0][CRC_W-1:0] crc11_next;
-  logic [L_MAX-1:0][CRC_W-1:0] crc6_next;
-  logic [L_MAX-1:0][ PC_W-1:0] pc_rotated;
 
   always_comb begin
     for (int j = 0; j < L_MAX; j++) begin
@@ -123,13 +60,26 @@ module dzg_polar_list_commit
           parent_pc[j] |= path_commit_pc[g];
         end
       end
+    end
+  end
 
+  // ===========================================================================
+  // Metric, CRC and PC of each survivor
+  // ===========================================================================
+
+  logic [L_MAX-1:0]            feedback;
+  logic [L_MAX-1:0][CRC_W-1:0] crc11_next;
+  logic [L_MAX-1:0][CRC_W-1:0] crc6_next;
+  logic [L_MAX-1:0][ PC_W-1:0] pc_rotated;
+
+  always_comb begin
+    for (int j = 0; j < L_MAX; j++) begin
       commit_path_pm_e2[j] = (commit_path_bit_e2[j] == parent_hard[j])
           ? parent_pm[j] : parent_alt_metric[j];
 
       // CRC6 is held in the low six bits
-      feedback[j] = path_commit_crc11 ? parent_crc[j][10] : parent_crc[j][5];
-      feedback[j] ^= commit_path_bit_e2[j];
+      feedback[j] = commit_path_bit_e2[j]
+          ^ (path_commit_crc11 ? parent_crc[j][10] : parent_crc[j][5]);
       crc11_next[j] = {parent_crc[j][9:0], 1'b0} ^ (feedback[j] ? CRC11_POLY : '0);
       crc6_next[j] = {5'b0, parent_crc[j][4:0], 1'b0} ^ (feedback[j] ? CRC6_POLY : '0);
       commit_path_crc_e2[j] = path_commit_crc11 ? crc11_next[j] : crc6_next[j];

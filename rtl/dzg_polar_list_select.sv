@@ -1,13 +1,16 @@
 // =============================================================================
-// dzg_polar_list_select.sv : candidate ranking and survivors of a leaf
+// dzg_polar_list_select.sv : survivors of a leaf, registered for the commit
 // =============================================================================
 
 module dzg_polar_list_select
   import dzg_polar_pkg::*;
-(
+#(
+    parameter int PAIRS = 1
+) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          path_select_valid_e1,
+    input  logic [  PAIRS-1:0][  MAG_W:0] gap_select_gap,
     input  logic [  L_MAX-1:0][ PM_W-1:0] path_select_pm,
     input  logic [  L_MAX-1:0]            path_select_active,
     input  logic [ LLOG_W-1:0]            path_select_list_log,
@@ -18,73 +21,31 @@ module dzg_polar_list_select
     output logic [  L_MAX-1:0][ PM_W-1:0] select_commit_alt_metric_e2
 );
 
-  localparam int Cands = 2 * L_MAX;
-  localparam int CountW = $clog2(Cands + 1);
-
   // ===========================================================================
-  // Candidate metrics
+  // Candidate order
   // ===========================================================================
 
-  logic [L_MAX-1:0]            hard;
-  logic [L_MAX-1:0][MAG_W-1:0] mag;
-  logic [L_MAX-1:0][ PM_W-1:0] alt_metric;
-  logic [Cands-1:0][ PM_W-1:0] cand_metric;
-  logic [Cands-1:0]            cand_valid;
+  logic [  L_MAX-1:0]            hard;
+  logic [  L_MAX-1:0][MAG_W-1:0] mag;
+  logic [2*L_MAX-1:0]            survive;
+  logic [  L_MAX-1:0][ PM_W-1:0] alt_metric;
 
-  // The candidate that agrees with the hard decision keeps PM. The other adds
-  // the magnitude, which is never larger than LLR_MAX because the stage range
-  // is symmetric.
+  dzg_polar_list_rank #(
+      .PAIRS(PAIRS)
+  ) u_rank (
+      .gap_rank_gap       (gap_select_gap),
+      .path_rank_active   (path_select_active),
+      .path_rank_list_log (path_select_list_log),
+      .pe_list_leaf_llr   (pe_list_leaf_llr),
+      .rank_select_hard   (hard),
+      .rank_select_mag    (mag),
+      .rank_select_survive(survive)
+  );
+
+  // metric of the candidate against the hard decision
   always_comb begin
     for (int l = 0; l < L_MAX; l++) begin
-      hard[l] = pe_list_leaf_llr[l][LLR_W-1];
-      mag[l] = hard[l] ? MAG_W'(-pe_list_leaf_llr[l]) : pe_list_leaf_llr[l][MAG_W-1:0];
       alt_metric[l] = path_select_pm[l] + PM_W'(mag[l]);
-      cand_metric[2*l] = hard[l] ? alt_metric[l] : path_select_pm[l];
-      cand_metric[2*l+1] = hard[l] ? path_select_pm[l] : alt_metric[l];
-      cand_valid[2*l] = path_select_active[l];
-      cand_valid[2*l+1] = path_select_active[l];
-    end
-  end
-
-  // ===========================================================================
-  // Pairwise order
-  // ===========================================================================
-
-  // ahead[c][d]: candidate c is ranked before d. One comparator serves each
-  // pair, and the two candidates of one path need none, because the one that
-  // follows the hard decision is ahead even at a zero magnitude.
-  logic [Cands-1:0][Cands-1:0] ahead;
-
-  always_comb begin
-    ahead = '0;
-    for (int c = 0; c < Cands; c++) begin
-      for (int d = c + 1; d < Cands; d++) begin
-        if (d == c + 1 && c % 2 == 0) begin
-          ahead[c][d] = !hard[c/2];
-        end else begin
-          ahead[c][d] = cand_metric[c] <= cand_metric[d];
-        end
-        ahead[d][c] = !ahead[c][d];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Survivors
-  // ===========================================================================
-
-  // A candidate survives when fewer than L_job valid candidates are ahead of
-  // it. While 2 x active <= L_job that holds for every valid candidate.
-  logic [Cands-1:0][CountW-1:0] ahead_count;
-  logic [Cands-1:0]             survive;
-
-  always_comb begin
-    for (int d = 0; d < Cands; d++) begin
-      ahead_count[d] = '0;
-      for (int c = 0; c < Cands; c++) begin
-        ahead_count[d] += CountW'(ahead[c][d] && cand_valid[c]);
-      end
-      survive[d] = cand_valid[d] && ((ahead_count[d] >> path_select_list_log) == '0);
     end
   end
 
