@@ -111,7 +111,7 @@ module dzg_polar_egress_tbufs
     assign buf_write[b] = row_valid_e1 && (row_buf_e1 == TBUF_W'(b));
     assign buf_read[b]  = trace_tbufs_rd_valid && (trace_tbufs_rd_buf == TBUF_W'(b));
 
-    dzg_polar_tb_ram u_ram (
+    dzg_polar_tb_ram u_buf (
         .clk  (clk),
         .en   (buf_write[b] || buf_read[b]),
         .we   (buf_write[b]),
