@@ -1,5 +1,5 @@
-../../../rtl/dzg_polar_pkg.sv
-../../../rtl/dzg_axil_slave.sv
-../../../rtl/dzg_polar_regs.sv
-../checkers/dzg_polar_regs_checker.sv
-tb_dzg_polar_regs.sv
+rtl/dzg_polar_pkg.sv
+rtl/dzg_axil_slave.sv
+rtl/dzg_polar_regs.sv
+dv/polar/checkers/dzg_polar_regs_checker.sv
+dv/polar/regs/tb_dzg_polar_regs.sv
