@@ -83,7 +83,6 @@ module dzg_polar_ingress
 
   logic [             1:0] run_q;
   logic                    in_packet_q;
-  logic                    job_open_q;
   logic                    job_good_q;
   logic                    job_bank_q;
   logic                    alloc_bank_q;
@@ -108,7 +107,7 @@ module dzg_polar_ingress
 
   always_comb begin
     if (!in_packet_q) port_ready = hdr_room;
-    else if (job_open_q && job_good_q) port_ready = bank_ready;
+    else if (job_good_q) port_ready = bank_ready;
     else port_ready = 1'b1;
   end
 
@@ -117,13 +116,13 @@ module dzg_polar_ingress
   assign hdr_take      = beat_take && !in_packet_q;
   assign hdr_good      = hdr_take && (port_err == ERR_NONE);
 
-  // Beats of a packet cut by a soft reset, and of a rejected job, are dropped
-  assign llr_take      = beat_take && in_packet_q && job_open_q && job_good_q;
+  // A soft reset clears job_good_q, so the rest of a cut packet is dropped
+  // like the beats of a rejected job
+  assign llr_take      = beat_take && in_packet_q && job_good_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q          <= '0;
-      job_open_q     <= 1'b0;
       job_good_q     <= 1'b0;
       job_bank_q     <= 1'b0;
       alloc_bank_q   <= 1'b0;
@@ -131,9 +130,6 @@ module dzg_polar_ingress
     end else begin
       run_q          <= {run_q[0], 1'b1};
       hdr_accepted_q <= hdr_take;
-      if (beat_take) begin
-        job_open_q <= (hdr_take || job_open_q) && !s_axis_tlast;
-      end
       if (hdr_take) begin
         job_good_q <= port_err == ERR_NONE;
       end
