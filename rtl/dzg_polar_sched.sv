@@ -22,7 +22,10 @@ module dzg_polar_sched
     output logic         [ LEAF_W-1:0] sched_construct_node_index,
     input  logic                       construct_sched_node_rate0,
     input  logic                       ingress_sched_load_valid,
+    // the bank of a load is the head job's, compared in the checker only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                       ingress_sched_load_bank,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [  ERR_W-1:0] ingress_sched_load_err,
     output logic                       sched_ingress_bank_free_valid,
     output logic                       sched_ingress_bank_free_bank,
@@ -45,6 +48,10 @@ module dzg_polar_sched
   localparam int WalkLeafW = LEAF_W + 1;
   localparam int StallW = 2;
   localparam logic [StallW-1:0] InfoStall = StallW'(INFO_LEAF_CYCLES - 1);
+
+  // every job with a reported load holds a descriptor entry or a map
+  localparam int LoadDepth = 1 << $clog2(DESC_DEPTH + MAPS);
+  localparam int LoadPtrW = $clog2(LoadDepth);
 
   // RUN issues the job's operations, END1 and END2 are the first two cycles
   // of job end, and the third is the cycle after END2
@@ -82,15 +89,18 @@ module dzg_polar_sched
   // Loads and traceback buffers
   // ===========================================================================
 
-  logic [ BANKS-1:0]            bank_loaded_q;
-  logic [ BANKS-1:0][ERR_W-1:0] bank_err_q;
-  logic [ TBUFS-1:0]            tbuf_busy_q;
-  logic [TBUF_W-1:0]            tbuf_next_q;
+  logic [LoadDepth-1:0][ERR_W-1:0] load_err_q;
+  logic [ LoadPtrW-1:0]            load_wr_q;
+  logic [ LoadPtrW-1:0]            load_rd_q;
+  logic [   LoadPtrW:0]            load_count_q;
+  logic                            load_pop;
+  logic [    TBUFS-1:0]            tbuf_busy_q;
+  logic [   TBUF_W-1:0]            tbuf_next_q;
 
-  logic                         head_take;
-  logic                         job_start;
-  logic [TBUF_W-1:0]            tbuf_after;
-  logic                         tbuf_next_busy;
+  logic                            head_take;
+  logic                            job_start;
+  logic [   TBUF_W-1:0]            tbuf_after;
+  logic                            tbuf_next_busy;
 
   always_comb begin
     tbuf_next_busy = 1'b0;
@@ -101,19 +111,27 @@ module dzg_polar_sched
 
   assign tbuf_after = (tbuf_next_q == TBUF_W'(TBUFS - 1)) ? '0 : tbuf_next_q + 1'b1;
 
+  // Load reports come in job order, and a job that ends at its header is
+  // reported before the earlier job in its bank has left, so the reports are
+  // queued rather than kept per bank.
+  assign load_pop   = head_take && (construct_sched_job.err == ERR_NONE);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_loaded_q <= '0;
-      bank_err_q    <= '0;
+      load_err_q   <= '0;
+      load_wr_q    <= '0;
+      load_rd_q    <= '0;
+      load_count_q <= '0;
     end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (ingress_sched_load_valid && (ingress_sched_load_bank == 1'(b))) begin
-          bank_loaded_q[b] <= 1'b1;
-          bank_err_q[b]    <= ingress_sched_load_err;
-        end else if (head_take && (construct_sched_job.err == ERR_NONE)
-                     && (construct_sched_job.bank == 1'(b))) begin
-          bank_loaded_q[b] <= 1'b0;
-        end
+      if (ingress_sched_load_valid) begin
+        load_err_q[load_wr_q] <= ingress_sched_load_err;
+        load_wr_q             <= load_wr_q + 1'b1;
+      end
+      if (load_pop) begin
+        load_rd_q <= load_rd_q + 1'b1;
+      end
+      if (ingress_sched_load_valid != load_pop) begin
+        load_count_q <= ingress_sched_load_valid ? load_count_q + 1'b1 : load_count_q - 1'b1;
       end
     end
   end
@@ -157,8 +175,8 @@ module dzg_polar_sched
   assign token_room      = !token_valid_q || egress_sched_token_ready;
   assign walk_open       = (walk_state_q == WALK_IDLE) || (walk_state_q == WALK_END2);
   assign head_header_err = construct_sched_job.err != ERR_NONE;
-  assign head_loaded     = bank_loaded_q[construct_sched_job.bank];
-  assign head_load_err   = bank_err_q[construct_sched_job.bank];
+  assign head_loaded     = load_count_q != '0;
+  assign head_load_err   = load_err_q[load_rd_q];
 
   // A job rejected at its header holds no bank and no map and passes at once.
   // A job with a length error waits for its load report, then frees its
