@@ -444,8 +444,11 @@ module dzg_polar_sched_checker
   logic [ OrderPtrW-1:0]            held_wr_q;
   logic [ OrderPtrW-1:0]            held_rd_q;
   logic [   OrderPtrW:0]            held_count_q;
-  logic [     BANKS-1:0]            loaded_q;
-  logic [     BANKS-1:0][ERR_W-1:0] load_err_q;
+  logic [OrderDepth-1:0]            load_bank_q;
+  logic [OrderDepth-1:0][ERR_W-1:0] load_err_q;
+  logic [ OrderPtrW-1:0]            load_wr_q;
+  logic [ OrderPtrW-1:0]            load_rd_q;
+  logic [   OrderPtrW:0]            load_count_q;
   logic [     TBUFS-1:0]            tbuf_held_q;
   logic [    TBUF_W-1:0]            tbuf_turn_q;
 
@@ -460,8 +463,11 @@ module dzg_polar_sched_checker
       held_wr_q    <= '0;
       held_rd_q    <= '0;
       held_count_q <= '0;
-      loaded_q     <= '0;
+      load_bank_q  <= '0;
       load_err_q   <= '0;
+      load_wr_q    <= '0;
+      load_rd_q    <= '0;
+      load_count_q <= '0;
       tbuf_held_q  <= '0;
       tbuf_turn_q  <= '0;
     end else begin
@@ -473,14 +479,13 @@ module dzg_polar_sched_checker
       if (free_valid) held_rd_q <= held_rd_q + 1'b1;
       held_count_q <= held_count_q + (OrderPtrW + 1)'(head_good) - (OrderPtrW + 1)'(free_valid);
 
-      for (int b = 0; b < BANKS; b++) begin
-        if (ingress_sched_load_valid && (ingress_sched_load_bank == 1'(b))) begin
-          loaded_q[b]   <= 1'b1;
-          load_err_q[b] <= ingress_sched_load_err;
-        end else if (head_good && (head.bank == 1'(b))) begin
-          loaded_q[b] <= 1'b0;
-        end
+      if (ingress_sched_load_valid) begin
+        load_bank_q[load_wr_q] <= ingress_sched_load_bank;
+        load_err_q[load_wr_q]  <= ingress_sched_load_err;
+        load_wr_q              <= load_wr_q + 1'b1;
       end
+      if (head_good) load_rd_q <= load_rd_q + 1'b1;
+      load_count_q <= load_count_q + (OrderPtrW + 1)'(ingress_sched_load_valid) - (OrderPtrW + 1)'(head_good);
 
       for (int t = 0; t < TBUFS; t++) begin
         if (sched_list_job_start && (sched_core_ctx.tbuf == TBUF_W'(t))) tbuf_held_q[t] <= 1'b1;
@@ -525,15 +530,21 @@ module dzg_polar_sched_checker
 
   a_held_limit :
   assert property (@(posedge clk) disable iff (!rst_n) held_count_q <= (OrderPtrW + 1)'(MAPS))
-  else $error("sched: more than %0d jobs hold a map", $sampled(MAPS));
+  else $error("sched: more than %0d jobs hold a map", MAPS);
 
+  // loads end in job order, so the oldest report is the head job's
   a_take_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) head_good |-> loaded_q[head.bank])
-  else $error("sched: job taken before the load of bank %0d ended", $sampled(head.bank));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_good |-> (load_count_q != '0) && (load_bank_q[load_rd_q] == head.bank))
+  else $error("sched: job of bank %0d taken without its load report", $sampled(head.bank));
+
+  a_load_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) load_count_q <= (OrderPtrW + 1)'(DESC_DEPTH + MAPS))
+  else $error("sched: more load reports waiting than jobs can hold a descriptor or a map");
 
   a_start_clean_load :
   assert property (@(posedge clk) disable iff (!rst_n) head_good |=> sched_list_job_start == ($past(
-      load_err_q[head.bank]
+      load_err_q[load_rd_q]
   ) == ERR_NONE))
   else $error("sched: job start does not follow the load report");
 
@@ -567,7 +578,7 @@ module dzg_polar_sched_checker
   logic [   OrderPtrW:0]            token_count_q;
   logic [     ERR_W-1:0]            head_token_err;
 
-  assign head_token_err = (head.err != ERR_NONE) ? head.err : load_err_q[head.bank];
+  assign head_token_err = (head.err != ERR_NONE) ? head.err : load_err_q[load_rd_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -621,7 +632,7 @@ module dzg_polar_sched_checker
 
   c_length_error_in_decode :
   cover property (@(posedge clk) disable iff (!rst_n)
-      head_take && (head.err == ERR_NONE) && (load_err_q[head.bank] != ERR_NONE) && in_job_q);
+      head_take && (head.err == ERR_NONE) && (load_err_q[load_rd_q] != ERR_NONE) && in_job_q);
 
   c_rate0_root :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -240,7 +240,7 @@ module tb;
   // Job flow: banks, maps, descriptors and load reports
   // ===========================================================================
 
-  logic        bank_held      [BANKS];
+  int          bank_users     [BANKS];
   int          bank_turn = 0;
   polar_desc_t desc_queue     [    $];
   longint      desc_time      [    $];
@@ -251,7 +251,7 @@ module tb;
   int          started        [    $];
 
   initial begin
-    for (int b = 0; b < BANKS; b++) bank_held[b] = 1'b0;
+    for (int b = 0; b < BANKS; b++) bank_users[b] = 0;
     for (int m = 0; m < MAPS; m++) map_held[m] = 1'b0;
   end
 
@@ -259,6 +259,9 @@ module tb;
     polar_desc_t desc;
     int          bank;
     int          map;
+    bit          header_short;
+    longint      load_end;
+    load_end = 0;
     for (int j = 0; j < job_count; j++) begin
       while (desc_queue.size() >= DESC_DEPTH) @(posedge clk);
       desc          = '0;
@@ -273,13 +276,19 @@ module tb;
       desc.mode     = rm_mode_e'(job_mode[j]);
       desc.list_log = LLOG_W'(job_list_log[j]);
       if (job_err[j] == 0) begin
-        while (bank_held[bank_turn]) @(posedge clk);
-        bank            = bank_turn;
-        bank_held[bank] = 1'b1;
-        bank_turn       = 1 - bank_turn;
+        // A header claims the next bank at once. Its LLR beats wait until the
+        // earlier job in that bank has left, unless tlast ends it at the header.
+        bank             = bank_turn;
+        bank_users[bank] = bank_users[bank] + 1;
+        bank_turn        = 1 - bank_turn;
+        header_short     = (job_load_err[j] == 5) && !fast && (chance(1) == 1);
+        if (!header_short) begin
+          while (bank_users[bank] > 1) @(posedge clk);
+        end
+        load_end = cycle + (header_short ? 3 : (fast ? 2 : 16 + chance(load_delay_max)));
         load_queue_bank.push_back(bank);
         load_queue_err.push_back(job_load_err[j]);
-        load_queue_time.push_back(cycle + (fast ? 2 : 16 + chance(load_delay_max)));
+        load_queue_time.push_back(load_end);
         while (map_held[map_turn]) @(posedge clk);
         map           = map_turn;
         map_held[map] = 1'b1;
@@ -293,6 +302,7 @@ module tb;
       desc_queue.push_back(desc);
       desc_time.push_back(cycle + (fast ? 0 : chance(construct_delay_max)));
       @(posedge clk);
+      while (cycle < load_end) @(posedge clk);
     end
   endtask
 
@@ -322,8 +332,9 @@ module tb;
 
   always @(posedge clk) begin
     if (bank_free_valid) begin
-      if (!bank_held[bank_free_bank]) fail($sformatf("bank %0d freed while free", bank_free_bank));
-      bank_held[bank_free_bank] = 1'b0;
+      if (bank_users[bank_free_bank] == 0)
+        fail($sformatf("bank %0d freed while free", bank_free_bank));
+      bank_users[bank_free_bank] = bank_users[bank_free_bank] - 1;
     end
     if (map_free_valid) begin
       if (!map_held[map_free_index]) fail($sformatf("map %0d freed while free", map_free_index));
@@ -502,7 +513,8 @@ module tb;
       fail($sformatf("checker saw %0d jobs of %0d", dut.u_sched_checker.jobs_checked, good_jobs));
     end
     if (fast && (back_to_back == 0)) fail("no job followed another without a gap");
-    for (int b = 0; b < BANKS; b++) if (bank_held[b]) fail($sformatf("bank %0d never freed", b));
+    for (int b = 0; b < BANKS; b++)
+    if (bank_users[b] != 0) fail($sformatf("bank %0d never freed", b));
     for (int m = 0; m < MAPS; m++) if (map_held[m]) fail($sformatf("map %0d never freed", m));
 
     $display("TB %0d jobs, %0d decoded, %0d back to back, %0d cycles", job_count, jobs_done,
