@@ -34,12 +34,20 @@ module dzg_polar_chmem
   // Arrays
   // ===========================================================================
 
+  // Every beat is its own register with a decoded enable, so the arrays stay
+  // in flops rather than being taken for a memory
   logic [BEAT_W-1:0] beat_q[BANKS][HALVES][HALF_BEATS];
 
   always_ff @(posedge clk) begin
-    if (ingress_chmem_wr_valid && (int'(ingress_chmem_wr_beat) < HALF_BEATS)) begin
-      beat_q[ingress_chmem_wr_bank][ingress_chmem_wr_half][ingress_chmem_wr_beat] <=
-          ingress_chmem_wr_data;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        for (int i = 0; i < HALF_BEATS; i++) begin
+          if (ingress_chmem_wr_valid && (ingress_chmem_wr_bank == 1'(b))
+              && (ingress_chmem_wr_half == 1'(h)) && (int'(ingress_chmem_wr_beat) == i)) begin
+            beat_q[b][h][i] <= ingress_chmem_wr_data;
+          end
+        end
+      end
     end
   end
 
@@ -56,7 +64,7 @@ module dzg_polar_chmem
     for (int h = 0; h < HALVES; h++) begin
       half_span[h] = '0;
       for (int i = 0; i < HALF_BEATS; i++) begin
-        half_span[h][i*BEAT_W+:BEAT_W] = beat_q[sched_chmem_rd_bank][h][i];
+        half_span[h][i*BEAT_W+:BEAT_W] = sched_chmem_rd_bank ? beat_q[1][h][i] : beat_q[0][h][i];
       end
     end
   end
