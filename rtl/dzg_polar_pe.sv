@@ -53,14 +53,16 @@ module dzg_polar_pe
   );
 
   // The row elements take their copy select from the pointers of the
-  // operation's source stage, each bit an AND-OR of pointer flops
+  // operation's source stage, each bit an AND-OR of pointer flops. The
+  // selects are low in a root operation, which reads the channel.
   logic [L_MAX-1:0][L_MAX-1:0] xbar_rows_select;
 
   always_comb begin
     xbar_rows_select = '0;
     for (int l = 0; l < L_MAX; l++) begin
       for (int t = P_LOG + 1; t < NMAX_LOG; t++) begin
-        xbar_rows_select[l] |= {L_MAX{sched_core_op.stage == STAGE_W'(t - 1)}} & ptr_copy_q[l][t];
+        xbar_rows_select[l] |= {L_MAX{(sched_core_op.stage == STAGE_W'(t - 1)) && !sched_core_op.root}}
+            & ptr_copy_q[l][t];
       end
     end
   end
@@ -149,6 +151,7 @@ module dzg_polar_pe
       .clk              (clk),
       .rst_n            (rst_n),
       .op_rate0_valid   (op_rate0_valid),
+      .op_root          (sched_core_op.root),
       .op_stage         (sched_core_op.stage),
       .rows_pen_value   (rows_value),
       .small_pen_value  (small_pen_value),

@@ -19,18 +19,37 @@ module dzg_polar_pe_fg
   // ===========================================================================
 
   // Stage and channel values stay within +-LLR_MAX, so a magnitude fits in
-  // MAG_W bits.
-  logic [MAG_W-1:0] a_mag;
-  logic [MAG_W-1:0] b_mag;
-  logic [MAG_W-1:0] min_mag;
+  // MAG_W bits. Both signs of each magnitude are formed ahead of the compare,
+  // which then only picks one of four values.
+  logic [LLR_W-1:0] a_negated;
+  logic [LLR_W-1:0] b_negated;
+  logic [LLR_W-1:0] a_mag;
+  logic [LLR_W-1:0] b_mag;
+  logic [LLR_W-1:0] a_minus_mag;
+  logic [LLR_W-1:0] b_minus_mag;
+  logic             a_smaller;
   logic             f_negative;
   logic [LLR_W-1:0] f_llr;
 
-  assign a_mag      = in_a[LLR_W-1] ? (~in_a[MAG_W-1:0] + MAG_W'(1)) : in_a[MAG_W-1:0];
-  assign b_mag      = in_b[LLR_W-1] ? (~in_b[MAG_W-1:0] + MAG_W'(1)) : in_b[MAG_W-1:0];
-  assign min_mag    = (a_mag < b_mag) ? a_mag : b_mag;
-  assign f_negative = in_a[LLR_W-1] ^ in_b[LLR_W-1];
-  assign f_llr      = f_negative ? (~{1'b0, min_mag} + LLR_W'(1)) : {1'b0, min_mag};
+  assign a_negated   = ~in_a + LLR_W'(1);
+  assign b_negated   = ~in_b + LLR_W'(1);
+  assign a_mag       = in_a[LLR_W-1] ? a_negated : in_a;
+  assign b_mag       = in_b[LLR_W-1] ? b_negated : in_b;
+  assign a_minus_mag = in_a[LLR_W-1] ? in_a : a_negated;
+  assign b_minus_mag = in_b[LLR_W-1] ? in_b : b_negated;
+  assign a_smaller   = a_mag[MAG_W-1:0] < b_mag[MAG_W-1:0];
+  assign f_negative  = in_a[LLR_W-1] ^ in_b[LLR_W-1];
+
+  always_comb begin
+    case ({
+      a_smaller, f_negative
+    })
+      2'b11:   f_llr = a_minus_mag;
+      2'b10:   f_llr = a_mag;
+      2'b01:   f_llr = b_minus_mag;
+      default: f_llr = b_mag;
+    endcase
+  end
 
   // ===========================================================================
   // g: b plus or minus a, saturated

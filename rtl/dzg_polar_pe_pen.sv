@@ -10,6 +10,7 @@ module dzg_polar_pe_pen
     input  logic                                            clk,
     input  logic                                            rst_n,
     input  logic                                            op_rate0_valid,
+    input  logic                                            op_root,
     input  logic [STAGE_W-1:0]                              op_stage,
     input  logic [  L_MAX-1:0][           P-1:0][LLR_W-1:0] rows_pen_value,
     input  logic [  L_MAX-1:0][SMALL_VALUES-1:0][LLR_W-1:0] small_pen_value,
@@ -24,19 +25,31 @@ module dzg_polar_pe_pen
   // X: lanes of the node row
   // ===========================================================================
 
-  // Lanes above a small node's 2^s values are zero, so they add nothing
-  logic   use_rows;
-  lanes_t lane_value[L_MAX];
+  // A small node takes its lanes from its own stage's elements, or from the
+  // row elements when it is the root. Lanes above its 2^s values are zero,
+  // so they add nothing.
+  logic   [P-1:0] lane_from_rows;
+  lanes_t         lane_from_small[L_MAX];
+  lanes_t         lane_value     [L_MAX];
 
-  assign use_rows = (op_stage >= STAGE_W'(P_LOG));
+  always_comb begin
+    for (int m = 0; m < P; m++) begin
+      lane_from_rows[m] = (op_stage >= STAGE_W'(P_LOG)) || (op_root && ((m >> op_stage) == 0));
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < L_MAX; l++) begin
-      lane_value[l] = {P * LLR_W{use_rows}} & rows_pen_value[l];
+      lane_from_small[l] = '0;
       for (int s = 1; s < P_LOG; s++) begin
         for (int m = 0; m < (1 << s); m++) begin
-          lane_value[l][m] |= {LLR_W{op_stage == STAGE_W'(s)}} & small_pen_value[l][(1<<s)-2+m];
+          lane_from_small[l][m] |= {LLR_W{(op_stage == STAGE_W'(s)) && !op_root}}
+              & small_pen_value[l][(1<<s)-2+m];
         end
+      end
+      for (int m = 0; m < P; m++) begin
+        lane_value[l][m] = ({LLR_W{lane_from_rows[m]}} & rows_pen_value[l][m])
+            | lane_from_small[l][m];
       end
     end
   end
@@ -52,10 +65,10 @@ module dzg_polar_pe_pen
     end
   end
 
+  // The lanes are taken in every cycle, to keep an enable off the row
+  // elements' path. Only a rate-0 row's lanes reach the sum.
   always_ff @(posedge clk) begin
-    if (op_rate0_valid) begin
-      lane_value_e1 <= lane_value;
-    end
+    lane_value_e1 <= lane_value;
   end
 
   // ===========================================================================
@@ -68,10 +81,12 @@ module dzg_polar_pe_pen
     logic [Levels:0][P-1:0][PEN_W-1:0] level_sum;
 
     always_comb begin
+      logic [MAG_W-1:0] magnitude;
       level_sum = '0;
       for (int m = 0; m < P; m++) begin
+        magnitude = ~lane_value_e1[l][m][MAG_W-1:0] + MAG_W'(1);
         if (lane_value_e1[l][m][LLR_W-1]) begin
-          level_sum[0][m] = PEN_W'(~lane_value_e1[l][m]) + PEN_W'(1);
+          level_sum[0][m] = PEN_W'(magnitude);
         end
       end
       for (int k = 1; k <= Levels; k++) begin

@@ -37,11 +37,16 @@ module dzg_polar_pe_rows
   // rows k + 2^(s - P_LOG) and k + 2^(s - P_LOG + 1) of stage s + 1
   logic [RowsAlloc-1:0] row_select;
 
+  // Only the row bits of the stage are compared, as sched keeps row below
+  // the stage's row count
   always_comb begin
     row_select = '0;
     for (int s = P_LOG; s < NMAX_LOG; s++) begin
       for (int r = 0; r < (1 << (s - P_LOG)); r++) begin
-        row_select[(1<<(s-P_LOG))-1+r] = (op_stage == STAGE_W'(s)) && (op_row == ROW_W'(r));
+        row_select[(1<<(s-P_LOG))-1+r] = (op_stage == STAGE_W'(s));
+        for (int b = 0; b < s - P_LOG; b++) begin
+          if (op_row[b] != r[b]) row_select[(1<<(s-P_LOG))-1+r] = 1'b0;
+        end
       end
     end
   end
@@ -102,6 +107,18 @@ module dzg_polar_pe_rows
   // Crossbar and channel
   // ===========================================================================
 
+  // The channel enters the crossbar as one more source, because the copy
+  // selects are all low in a root operation
+  logic [RowW-1:0] channel_a;
+  logic [RowW-1:0] channel_b;
+
+  always_comb begin
+    for (int m = 0; m < P; m++) begin
+      channel_a[m*LLR_W+:LLR_W] = LLR_W'($signed(chmem_pe_rd_a[m*CH_W+:CH_W]));
+      channel_b[m*LLR_W+:LLR_W] = LLR_W'($signed(chmem_pe_rd_b[m*CH_W+:CH_W]));
+    end
+  end
+
   row_t slot_a[L_MAX];
   row_t slot_b[L_MAX];
 
@@ -109,21 +126,14 @@ module dzg_polar_pe_rows
     for (int l = 0; l < L_MAX; l++) begin
       logic [RowW-1:0] xbar_a;
       logic [RowW-1:0] xbar_b;
-      xbar_a = '0;
-      xbar_b = '0;
+      xbar_a = {RowW{op_root}} & channel_a;
+      xbar_b = {RowW{op_root}} & channel_b;
       for (int c = 0; c < L_MAX; c++) begin
         xbar_a |= {RowW{xbar_rows_select[l][c]}} & copy_source_a[c];
         xbar_b |= {RowW{xbar_rows_select[l][c]}} & copy_source_b[c];
       end
-      if (op_root) begin
-        for (int m = 0; m < P; m++) begin
-          slot_a[l][m] = LLR_W'($signed(chmem_pe_rd_a[m*CH_W+:CH_W]));
-          slot_b[l][m] = LLR_W'($signed(chmem_pe_rd_b[m*CH_W+:CH_W]));
-        end
-      end else begin
-        slot_a[l] = row_t'(xbar_a);
-        slot_b[l] = row_t'(xbar_b);
-      end
+      slot_a[l] = row_t'(xbar_a);
+      slot_b[l] = row_t'(xbar_b);
     end
   end
 

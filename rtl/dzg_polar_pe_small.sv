@@ -84,12 +84,7 @@ module dzg_polar_pe_small
         assign element_llr = '0;
       end
 
-      // A root operation writes a small stage only at N = 32 with P = 32
-      if (s + 1 >= N_MIN_LOG) begin : gen_root
-        assign small_pen_value[l][Base+:Half] = op_root ? rows_small_root[l][Half-1:0] : element_llr;
-      end else begin : gen_inner
-        assign small_pen_value[l][Base+:Half] = element_llr;
-      end
+      assign small_pen_value[l][Base+:Half] = element_llr;
     end
   end
 
@@ -97,10 +92,32 @@ module dzg_polar_pe_small
   // Small stage storage of every copy
   // ===========================================================================
 
+  // A root operation writes a small stage only at N = 32 with P = 32, from
+  // the row elements' low lanes
+  logic  [SMALL_VALUES-1:0] root_write;
+  copy_t                    root_value [L_MAX];
+
+  always_comb begin
+    root_write = '0;
+    for (int c = 0; c < L_MAX; c++) begin
+      root_value[c] = '0;
+    end
+    for (int s = N_MIN_LOG - 1; s < P_LOG; s++) begin
+      for (int m = 0; m < (1 << s); m++) begin
+        root_write[stage_base(s)+m] = op_root;
+        for (int c = 0; c < L_MAX; c++) begin
+          root_value[c][stage_base(s)+m] = rows_small_root[c][m];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < L_MAX; c++) begin
       for (int k = 0; k < SMALL_VALUES; k++) begin
-        if (value_write[k]) begin
+        if (value_write[k] && root_write[k]) begin
+          small_q[c][k] <= root_value[c][k];
+        end else if (value_write[k]) begin
           small_q[c][k] <= small_pen_value[c][k];
         end
       end
