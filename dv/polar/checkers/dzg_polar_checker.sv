@@ -76,18 +76,26 @@ module dzg_polar_checker (
   // Reset
   // ===========================================================================
 
+  // The reset rules are sampled at the falling edge, which sees the values
+  // of the next rising edge. A flop whose reset is already low at time zero
+  // gets no reset edge in simulation and is cleared only at the first rising
+  // edge, so the rules start after that edge.
+  bit clock_seen = 1'b0;
+
+  always @(posedge aclk) clock_seen <= 1'b1;
+
   a_reset_streams :
-  assert property (@(posedge aclk) !aresetn |-> !s_axis_tready && !m_axis_tvalid)
+  assert property (@(negedge aclk) clock_seen && !aresetn |-> !s_axis_tready && !m_axis_tvalid)
   else $error("polar: stream handshake signal high during the block reset");
 
   a_reset_regs :
-  assert property (@(posedge aclk)
-      !aresetn |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid
-      && !s_axil_rvalid)
+  assert property (@(negedge aclk)
+      clock_seen && !aresetn |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
+      && !s_axil_bvalid && !s_axil_rvalid)
   else $error("polar: register port handshake signal high during the block reset");
 
   a_soft_reset_input :
-  assert property (@(posedge aclk) !rst_n |-> !s_axis_tready)
+  assert property (@(negedge aclk) clock_seen && !rst_n |-> !s_axis_tready)
   else $error("polar: s_axis_tready high while the decoder is in reset");
 
   a_regs_release :
