@@ -1266,7 +1266,9 @@ module tb;
                           $sformatf("%s, read %0d cycles after the write", where, shift));
       if (test_over) return;
     end
-    shift = -4;
+    // Six bits can be set, so the shifts start late enough for the reads to
+    // span the rise of bvalid.
+    shift = -1;
     bits  = overlap_err & OVERLAP_ERR_BITS;
     for (int bit_index = 1; bit_index < 8; bit_index++) begin
       if (!bits[bit_index]) continue;
