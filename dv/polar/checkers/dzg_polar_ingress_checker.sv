@@ -308,6 +308,30 @@ module dzg_polar_ingress_checker
       ingress_chmem_wr_valid |-> (ingress_chmem_wr_bank == report_bank_q))
   else $error("polar ingress: beat written to a bank other than the loading job's");
 
+  // ===========================================================================
+  // Throughput
+  // ===========================================================================
+
+  // Once ready has risen after a reset, the port stalls a header only for a
+  // full descriptor queue, and an LLR beat only while its bank is held. The
+  // bank is known from the reports once every earlier job has reported.
+  a_header_no_bubble :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (ready_age_q == 2'd2) && !in_packet_q && (int'(desc_reserved_q) < DESC_DEPTH)
+      |-> s_axis_tready)
+  else $error("polar ingress: header stalled with a descriptor entry free");
+
+  a_discard_no_bubble :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (ready_age_q == 2'd2) && in_packet_q && !job_good_q |-> s_axis_tready)
+  else $error("polar ingress: dropped beat stalled");
+
+  a_llr_no_bubble :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (ready_age_q == 2'd2) && in_packet_q && job_good_q && (goods_q == reports_q + 1)
+      && (held_q[report_bank_q] == '0) |-> s_axis_tready)
+  else $error("polar ingress: LLR beat stalled with its bank free");
+
 endmodule
 
 bind dzg_polar_ingress dzg_polar_ingress_checker #(
