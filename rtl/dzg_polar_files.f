@@ -25,6 +25,7 @@ rtl/dzg_polar_list_assign.sv
 rtl/dzg_polar_list_select.sv
 rtl/dzg_polar_list_commit.sv
 rtl/dzg_polar_list_choice.sv
+rtl/dzg_polar_list_gap.sv
 rtl/dzg_polar_list.sv
 rtl/dzg_polar_tb_ram.sv
 rtl/dzg_polar_egress_trace.sv
