@@ -138,6 +138,8 @@ module tb;
   int      seen_results = 0;
   int      seen_pass = 0;
   int      seen_rank = 0;
+  int      seen_reuse = 0;
+  int      fork_slots = 1;
 
   task automatic fail(input string text);
     if (errors == 0) first_error = text;
@@ -283,8 +285,13 @@ module tb;
       fail("unexpected partial-sum update");
     end
 
-    // fork
+    // fork; a slot of a killed path that takes another parent counts as reuse
+    if (sched_list_job_start) fork_slots = 1;
     if (forks.exists(cycle)) begin
+      for (int l = 0; l < fork_slots; l++) begin
+        if (forks[cycle].parent[l] != l) seen_reuse++;
+      end
+      fork_slots = $countones(forks[cycle].mask);
       if (!list_pe_fork_valid) begin
         fail("fork missing");
       end else begin
@@ -419,6 +426,7 @@ module tb;
              seen_upd, seen_copy, seen_rows, seen_betas);
     $display("%0d results, %0d passing the CRC, %0d of rank above 0", seen_results, seen_pass,
              seen_rank);
+    $display("%0d slots of killed paths reused", seen_reuse);
     $finish;
   end
 
