@@ -20,22 +20,33 @@ module dzg_polar_chmem_checker
 
   localparam int ROW_LANES = (HALF_VALUES < P) ? HALF_VALUES : P;
 
+  // A random start state is not checked before the first reset
+  bit   reset_seen;
+  logic checks_live;
+
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checks_live = rst_n && reset_seen;
+
   // ===========================================================================
   // Writes
   // ===========================================================================
 
   a_write_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ingress_chmem_wr_valid))
+  assert property (@(posedge clk) disable iff (!checks_live) !$isunknown(ingress_chmem_wr_valid))
   else $error("polar chmem: write valid unknown");
 
   a_write_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_chmem_wr_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_live) ingress_chmem_wr_valid |-> !$isunknown(
       {ingress_chmem_wr_bank, ingress_chmem_wr_half, ingress_chmem_wr_beat}
   ) && (int'(ingress_chmem_wr_beat) < HALF_BEATS))
   else $error("polar chmem: write address out of range");
 
   a_write_values :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_chmem_wr_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_live) ingress_chmem_wr_valid |-> !$isunknown(
       ingress_chmem_wr_data
   ))
   else $error("polar chmem: write data unknown");

@@ -44,10 +44,22 @@ module dzg_polar_ingress_checker
   localparam int REPORT_LAG = 3;
 
   // Checks start one cycle after the reset release, so that they do not
-  // sample rst_n, which the design uses asynchronously
+  // sample rst_n, which the design uses asynchronously. A random start state
+  // is not checked before the first reset.
   logic       checks_on;
   logic       stream_on;
   logic [1:0] ready_age_q;
+  bit         reset_seen;
+  logic       checks_live;
+  logic       stream_live;
+
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checks_live = checks_on && reset_seen;
+  assign stream_live = stream_on && reset_seen;
 
   always_ff @(posedge clk or negedge hard_rst_n) begin
     if (!hard_rst_n) begin
@@ -78,24 +90,24 @@ module dzg_polar_ingress_checker
   always @(posedge clk) clocked <= 1'b1;
 
   a_ready_after_reset :
-  assert property (@(posedge clk) clocked && s_axis_tready |-> (ready_age_q == 2'd2))
+  assert property (@(posedge clk) clocked && reset_seen && s_axis_tready |-> (ready_age_q == 2'd2))
   else $error("polar ingress: tready high within two cycles of the datapath reset release");
 
   a_ready_known :
-  assert property (@(posedge clk) disable iff (!stream_on) !$isunknown(s_axis_tready))
+  assert property (@(posedge clk) disable iff (!stream_live) !$isunknown(s_axis_tready))
   else $error("polar ingress: tready unknown");
 
   a_header_room :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       hdr_take |-> (int'(desc_reserved_q) < DESC_DEPTH))
   else $error("polar ingress: header taken with every descriptor entry claimed");
 
   a_header_pulse :
-  assert property (@(posedge clk) disable iff (!checks_on) hdr_take |=> ingress_regs_hdr_accepted)
+  assert property (@(posedge clk) disable iff (!checks_live) hdr_take |=> ingress_regs_hdr_accepted)
   else $error("polar ingress: header taken without a JOBS_IN pulse");
 
   a_take_is_header :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       hdr_take == (s_axis_tvalid && s_axis_tready && !in_packet_q))
   else $error("polar ingress: header take out of frame");
 
@@ -104,12 +116,12 @@ module dzg_polar_ingress_checker
   // ===========================================================================
 
   a_desc_bound :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       (int'(desc_reserved_q) <= DESC_DEPTH) && (desc_count_q <= desc_reserved_q))
   else $error("polar ingress: descriptor queue over its depth");
 
   a_desc_hold :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_construct_desc_valid && !construct_ingress_desc_ready |=>
       ingress_construct_desc_valid && $stable(
       ingress_construct_desc
@@ -117,7 +129,7 @@ module dzg_polar_ingress_checker
   else $error("polar ingress: descriptor changed while stalled");
 
   a_desc_known :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_construct_desc_valid |-> !$isunknown(
       ingress_construct_desc
   ))
@@ -139,13 +151,13 @@ module dzg_polar_ingress_checker
   end
 
   a_desc_bank :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       desc_pop && (ingress_construct_desc.err == ERR_NONE) |->
       (ingress_construct_desc.bank == good_desc_bank_q) && (ingress_construct_desc.map == '0))
   else $error("polar ingress: descriptor bank out of turn");
 
   a_desc_rejected :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       desc_pop && (ingress_construct_desc.err != ERR_NONE) |->
       (int'(ingress_construct_desc.err) <= int'(ERR_RESERVED))
       && ({ingress_construct_desc.a, ingress_construct_desc.e, ingress_construct_desc.k,
@@ -153,7 +165,7 @@ module dzg_polar_ingress_checker
   else $error("polar ingress: rejected descriptor with parameters");
 
   a_desc_size :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       desc_pop && (ingress_construct_desc.err == ERR_NONE) |->
       (int'(ingress_construct_desc.n_log) >= N_MIN_LOG)
       && (int'(ingress_construct_desc.n_log) <= NMAX_LOG)
@@ -195,17 +207,17 @@ module dzg_polar_ingress_checker
   end
 
   a_report_after_header :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_sched_load_valid |-> (reports_q < goods_q))
   else $error("polar ingress: load report without a loading job");
 
   a_report_due :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       due_valid_q[REPORT_LAG-1] |-> (reports_now >= due_q[REPORT_LAG-1]))
   else $error("polar ingress: no load report by the third cycle after tlast");
 
   a_report_fields :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_sched_load_valid |-> (ingress_sched_load_bank == report_bank_q)
       && ((ingress_sched_load_err == ERR_NONE) || (ingress_sched_load_err == ERR_SHORT)
           || (ingress_sched_load_err == ERR_LONG)))
@@ -235,16 +247,16 @@ module dzg_polar_ingress_checker
     end
 
     a_free_held :
-    assert property (@(posedge clk) disable iff (!checks_on) freed |-> (held_q[b] != '0))
+    assert property (@(posedge clk) disable iff (!checks_live) freed |-> (held_q[b] != '0))
     else $error("polar ingress: bank %0d freed with no job in it", b);
 
     a_write_free :
-    assert property (@(posedge clk) disable iff (!checks_on)
+    assert property (@(posedge clk) disable iff (!checks_live)
         ingress_chmem_wr_valid && (ingress_chmem_wr_bank == 1'(b)) |-> (held_q[b] == '0))
     else $error("polar ingress: beat written to bank %0d before sched freed it", b);
 
     a_users_bound :
-    assert property (@(posedge clk) disable iff (!checks_on)
+    assert property (@(posedge clk) disable iff (!checks_live)
         (int'(bank_users_q[b]) < USERS_MAX) && (!freed || (bank_users_q[b] != '0)))
     else $error("polar ingress: user count of bank %0d out of range", b);
   end
@@ -286,25 +298,25 @@ module dzg_polar_ingress_checker
   end
 
   a_write_range :
-  assert property (@(posedge clk) disable iff (!checks_on) ingress_chmem_wr_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_live) ingress_chmem_wr_valid |-> !$isunknown(
       {ingress_chmem_wr_bank, ingress_chmem_wr_half, ingress_chmem_wr_beat}
   ) && (int'(ingress_chmem_wr_beat) < HALF_BEATS) &&
       ((ingress_chmem_wr_beat & ~HBEAT_W'(job_offset_mask_q)) == '0))
   else $error("polar ingress: channel write out of range");
 
   a_write_once :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_chmem_wr_valid |-> ((written_q & write_bit) == '0))
   else $error("polar ingress: channel beat written twice in one job");
 
   a_write_complete :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_sched_load_valid && (ingress_sched_load_err != ERR_SHORT) |->
       (written_now == expected))
   else $error("polar ingress: job load reported with beats missing");
 
   a_write_bank :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_chmem_wr_valid |-> (ingress_chmem_wr_bank == report_bank_q))
   else $error("polar ingress: beat written to a bank other than the loading job's");
 
@@ -316,18 +328,18 @@ module dzg_polar_ingress_checker
   // full descriptor queue, and an LLR beat only while its bank is held. The
   // bank is known from the reports once every earlier job has reported.
   a_header_no_bubble :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       (ready_age_q == 2'd2) && !in_packet_q && (int'(desc_reserved_q) < DESC_DEPTH)
       |-> s_axis_tready)
   else $error("polar ingress: header stalled with a descriptor entry free");
 
   a_discard_no_bubble :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       (ready_age_q == 2'd2) && in_packet_q && !job_good_q |-> s_axis_tready)
   else $error("polar ingress: dropped beat stalled");
 
   a_llr_no_bubble :
-  assert property (@(posedge clk) disable iff (!checks_on)
+  assert property (@(posedge clk) disable iff (!checks_live)
       (ready_age_q == 2'd2) && in_packet_q && job_good_q && (goods_q == reports_q + 1)
       && (held_q[report_bank_q] == '0) |-> s_axis_tready)
   else $error("polar ingress: LLR beat stalled with its bank free");
