@@ -31,7 +31,6 @@ import polar_model  # noqa: E402
 # Contract values
 # =============================================================================
 
-P_LANES = 32
 OP_STAGE = 0
 OP_RATE0 = 1
 OP_LEAF = 2
@@ -44,11 +43,11 @@ ERR_LONG = 6
 # =============================================================================
 
 
-def rows(stage):
-    return max(1, (1 << stage) // P_LANES)
+def rows(stage, lanes):
+    return max(1, (1 << stage) // lanes)
 
 
-def node_ops(cons, stage, node, g, out):
+def node_ops(cons, lanes, stage, node, g, out):
     """Operations of one node and its subtree, as (fields, cycles)."""
     n = cons.n
     first = node << stage
@@ -59,18 +58,18 @@ def node_ops(cons, stage, node, g, out):
         return
     rate0 = bool(cons.rate0[stage][node])
     kind = OP_RATE0 if rate0 else OP_STAGE
-    count = rows(stage)
+    count = rows(stage, lanes)
     for row in range(count):
         out.append((kind, g, root, stage, row, int(row == count - 1), first, 0))
     if not rate0:
-        node_ops(cons, stage - 1, 2 * node, 0, out)
-        node_ops(cons, stage - 1, 2 * node + 1, 1, out)
+        node_ops(cons, lanes, stage - 1, 2 * node, 0, out)
+        node_ops(cons, lanes, stage - 1, 2 * node + 1, 1, out)
 
 
-def job_ops(cons):
+def job_ops(cons, lanes):
     out = []
-    node_ops(cons, cons.n - 1, 0, 0, out)
-    node_ops(cons, cons.n - 1, 1, 1, out)
+    node_ops(cons, lanes, cons.n - 1, 0, 0, out)
+    node_ops(cons, lanes, cons.n - 1, 1, 1, out)
     return out
 
 
@@ -103,15 +102,15 @@ def random_code(rng, max_log):
         return a, e
 
 
-def write_job(out, tag, err, load_err, a, e, lst):
+def write_job(out, lanes, tag, err, load_err, a, e, lst):
     if err:
         out.append('job %d %d 0 %d %d 0 0 0 0 0 0 0 0 0' % (tag, err, a, e))
         return
     cons = nr_polar.construct(a, e)
     p = cons.params
-    ops = job_ops(cons)
+    ops = job_ops(cons, lanes)
     cycles = op_cycles(ops)
-    assert cycles == polar_model.decode_cycles(cons, P_LANES)
+    assert cycles == polar_model.decode_cycles(cons, lanes)
     if load_err:
         ops = []
     out.append('job %d 0 %d %d %d %d %d %d %d %d %d %d %d %d' % (
@@ -127,6 +126,7 @@ def main():
     parser.add_argument('--jobs', type=int, default=24)
     parser.add_argument('--errors', type=int, default=20, help='percent of jobs with an error')
     parser.add_argument('--max-log', type=int, default=10, help='largest n of a random code')
+    parser.add_argument('--p', type=int, default=32, help='processing elements per path')
     parser.add_argument('--out', required=True)
     args = parser.parse_args()
 
@@ -135,7 +135,7 @@ def main():
     for index in range(args.jobs):
         tag = rng.randrange(1 << 16)
         lst = rng.randrange(4)
-        if index < len(FIXED):
+        if index < len(FIXED) and nr_polar.derive(*FIXED[index]).n <= args.max_log:
             a, e = FIXED[index]
         else:
             a, e = random_code(rng, args.max_log)
@@ -145,7 +145,7 @@ def main():
                 err = rng.randint(1, 4)
             else:
                 load_err = rng.choice((ERR_SHORT, ERR_LONG))
-        write_job(lines, tag, err, load_err, a, e, lst)
+        write_job(lines, args.p, tag, err, load_err, a, e, lst)
 
     with open(args.out, 'w') as handle:
         handle.write('jobs %d\n' % args.jobs)

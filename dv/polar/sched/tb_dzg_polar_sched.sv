@@ -87,6 +87,7 @@ module tb;
   // ===========================================================================
 
   string       vector_path = "vec.txt";
+  string       test_name = "sched";
   bit          fast = 0;
   int unsigned ready_percent = 60;
   int unsigned load_delay_max = 200;
@@ -489,6 +490,7 @@ module tb;
 
   initial begin
     void'($value$plusargs("vectors=%s", vector_path));
+    void'($value$plusargs("TEST=%s", test_name));
     fast = $test$plusargs("fast");
     void'($value$plusargs("ready=%d", ready_percent));
     read_vectors();
@@ -519,8 +521,8 @@ module tb;
 
     $display("TB %0d jobs, %0d decoded, %0d back to back, %0d cycles", job_count, jobs_done,
              back_to_back, cycle);
-    if (errors != 0) $fatal(1, "TB FAILED with %0d errors", errors);
-    $display("TB PASSED");
+    if (errors != 0) $fatal(1, "TEST %s FAIL: %0d errors", test_name, errors);
+    $display("TEST %s PASS", test_name);
     $finish;
   end
 
