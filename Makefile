@@ -20,11 +20,11 @@ include tools/synth.mk
 
 .PHONY: ci ci-rest lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv coverage clean
 
-# per-landing checks of both blocks; synthesis, layout and the long proofs run outside it
+# per-landing checks of the three blocks; synthesis, layout and the long proofs run outside it
 # The addressing proof is single-threaded and the longest step, so it runs
 # beside the others, which run one after another with every core.
 ci:
-	$(MAKE) -j2 formal-addr-ci ci-rest
+	$(MAKE) -j3 formal-addr-ci ci-rest polar-ci
 
 ci-rest:
 	$(MAKE) -j1 lint test elab coverage formal-sva formal-order-ci mutants ldpc-ci
@@ -262,6 +262,56 @@ ldpc-accuracy:
 
 ldpc-accuracy-quick:
 	$(PYTHON) dv/ldpc/model/accuracy.py --quick
+
+# =============================================================================
+# Polar decoder
+# =============================================================================
+
+POLAR_RTL_F      := rtl/dzg_polar.f
+POLAR_RTL_L4_F   := rtl/dzg_polar_l4.f
+POLAR_CHECKER_F  := dv/polar/checkers/checkers.f
+POLAR_TB_F       := dv/polar/tb/tb.f
+POLAR_TOP_FILES  := $(POLAR_RTL_F),$(MACRO_F),$(POLAR_CHECKER_F),$(POLAR_TB_F)
+POLAR_KNOWN      := dv/tests/polar_known_issues.txt
+POLAR_RUN_ARGS    = --known $(POLAR_KNOWN) --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' $(ONLY_ARGS)
+
+.PHONY: polar-ci polar-lint polar-test polar-table polar-test-model polar-test-units \
+        polar-test-top polar-elab polar-accuracy polar-accuracy-quick
+
+polar-ci: polar-lint polar-test polar-elab
+
+polar-lint:
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_polar -f $(POLAR_RTL_F) -f $(MACRO_F)
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_polar -f $(POLAR_RTL_L4_F) -f $(MACRO_F)
+	slang --top dzg_polar -q -f $(POLAR_RTL_F) -f $(MACRO_F)
+	slang --top dzg_polar -q -f $(POLAR_RTL_L4_F) -f $(MACRO_F)
+
+polar-test: polar-test-model polar-test-units polar-test-top
+
+# the reliability tables must match their generator and data file
+polar-table:
+	$(PYTHON) rtl/gen/dzg_polar_table_gen.py --check
+
+polar-test-model: polar-table
+	$(PYTHON) -m pytest -q dv/polar/model
+
+polar-test-units:
+	$(PYTHON) dv/run_tests.py --list dv/tests/polar_units.txt --build $(BUILD)/polar-units $(POLAR_RUN_ARGS)
+
+polar-test-top:
+	$(PYTHON) dv/run_tests.py --list dv/tests/polar_tests.txt --build $(BUILD)/polar-top \
+	  --top tb --files $(POLAR_TOP_FILES) --recipes dv/tests/polar_recipes.py --nw 8 \
+	  --random '$(call SIM_RANDOM,{seed},dzg_polar)' $(POLAR_RUN_ARGS)
+
+polar-elab:
+	$(call ELAB_RUN,-f $(POLAR_RTL_F),dzg_polar)
+	$(call ELAB_RUN,-f $(POLAR_RTL_L4_F),dzg_polar)
+
+polar-accuracy:
+	$(PYTHON) dv/polar/model/accuracy.py
+
+polar-accuracy-quick:
+	$(PYTHON) dv/polar/model/accuracy.py --quick
 
 clean:
 	rm -rf $(BUILD)
