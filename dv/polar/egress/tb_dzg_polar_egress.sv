@@ -78,6 +78,7 @@ module tb;
   int unsigned small_a_pct = 50;
   int unsigned watchdog = 400000;
   int unsigned errors = 0;
+  string       test_name = "egress";
 
   function automatic void report_error(input string message);
     errors++;
@@ -295,6 +296,7 @@ module tb;
   // ===========================================================================
 
   initial begin
+    void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("JOBS=%d", jobs_per_phase));
     void'($value$plusargs("PHASES=%d", phases));
     void'($value$plusargs("READY=%d", ready_pct));
@@ -342,14 +344,18 @@ module tb;
         "TB egress (L_MAX %0d): %0d beats, %0d status beats, %0d aborted, %0d decoded jobs, %0d soft resets",
         L_MAX, beats_seen, status_seen, aborted_seen, decoded_jobs, soft_resets);
     if (decoded_jobs == 0) report_error("no job decoded");
-    if (errors != 0) $fatal(1, "TB FAIL: %0d errors", errors);
-    $display("TB PASS");
+    if (errors != 0) begin
+      $display("TEST %s FAIL: %0d errors", test_name, errors);
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST %s PASS", test_name);
     $finish;
   end
 
   initial begin
     repeat (watchdog) @(posedge clk);
-    $fatal(1, "TB FAIL: watchdog");
+    $display("TEST %s FAIL: watchdog", test_name);
+    $fatal(1, "watchdog");
   end
 
 endmodule

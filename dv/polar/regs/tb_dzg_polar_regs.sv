@@ -110,6 +110,7 @@ module tb;
   localparam logic [1:0] RespSlverr = 2'b10;
 
   int unsigned errors = 0;
+  string       test_name = "regs";
 
   function automatic void report_error(input string message);
     errors++;
@@ -433,6 +434,7 @@ module tb;
   initial begin
     int unsigned cycles;
     cycles = 2000;
+    void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("CYCLES=%d", cycles));
 
     repeat (4) @(posedge clk);
@@ -447,14 +449,18 @@ module tb;
     test_counters(cycles / 4);
 
     $display("TB regs: %0d jobs in, %0d out, %0d aborted", model_in, model_out, model_aborted);
-    if (errors != 0) $fatal(1, "TB FAIL: %0d errors", errors);
-    $display("TB PASS");
+    if (errors != 0) begin
+      $display("TEST %s FAIL: %0d errors", test_name, errors);
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST %s PASS", test_name);
     $finish;
   end
 
   initial begin
     repeat (200000) @(posedge clk);
-    $fatal(1, "TB FAIL: watchdog");
+    $display("TEST %s FAIL: watchdog", test_name);
+    $fatal(1, "watchdog");
   end
 
 endmodule
