@@ -511,8 +511,12 @@ entries is free, even while no channel bank is free, so that construction can
 run ahead. It takes LLR beats at one per cycle while the job's channel bank is
 free, at every N. The next job loads and is constructed while the current one
 decodes, and a decoded job is traced back and sent while later ones decode.
-Output backpressure stalls decoding only when both payload halves wait for the
-output and each of the TBUFS = 3 traceback buffers holds a decoded job.
+Every job, a status-only one included, holds an entry of the output job queue
+from the start of its decode (or its pass through the decoder) until its
+status beat is sent. Output backpressure therefore stalls decoding when both
+payload halves wait for the output and each of the TBUFS = 3 traceback buffers
+holds a decoded job, or when the output job queue is full of status-only
+jobs waiting for the output (eleven jobs).
 
 8.3 Concurrent requests
 -----------------------
@@ -569,9 +573,10 @@ reset with the block.
   ``tlast``. That job produces no output.
 * The output rule is per beat. A beat that is valid on the output when the
   soft reset takes effect stays valid, unchanged, until it is accepted. If it
-  is a payload beat, one status beat with aborted = 1 and err = 7 follows it,
-  with the job's tag and every other field zero. If it is a status beat,
-  nothing follows. No other beat of a dropped job is sent.
+  is a status beat, nothing follows. If it is a payload beat, or no beat is
+  valid but a payload beat of the job was already sent, the packet is closed
+  by one status beat with aborted = 1 and err = 7, the job's tag and every
+  other field zero. No other beat of a dropped job is sent.
 * Every job in the block whose status beat was not sent is counted once in
   JOBS_ABORTED, whether it is dropped or closed by an aborted status beat.
 
