@@ -385,7 +385,8 @@ Information leaf                       3       The leaf LLR, the selection and
 Job end                                3       Choice of the path
 =====================================  ======  ================================
 
-A job's decode takes D = (sum of its operations' cycles) + 3 cycles. The first
+A job's decode takes D cycles, the sum of the cycles of its operations and of
+its job end, so D = (sum of its operations' cycles) + 3. The first
 operation of the next job can issue in the cycle after that, when its LLRs are
 loaded, its construction is finished and a traceback buffer is free.
 Construction takes at most N / 4 + 16 cycles after the header is accepted.
@@ -460,7 +461,10 @@ Offset       Name            Access  Reset       Description
 
 The counters are 32 bits and wrap. Writing 1 to CTRL.clear_counters clears
 all five in the cycle after the write. STATUS.busy is high while any job is
-between its header and its status beat.
+between its header and its status beat. STATUS bit 2 is high while the input
+is inside a job, after its header and before its ``tlast``. STATUS bit 3 is
+high from the cycle after the first beat of a job is presented on the output
+until its status beat is accepted.
 
 A read or write of an offset not in the table answers SLVERR, and a read
 returns zero. A write to a read-only register answers OKAY and changes
@@ -509,7 +513,9 @@ Rejected and aborted jobs keep their place in that order.
 The input port takes a header whenever one of the DESC_DEPTH = 4 descriptor
 entries is free, even while no channel bank is free, so that construction can
 run ahead. It takes LLR beats at one per cycle while the job's channel bank is
-free, at every N. The next job loads and is constructed while the current one
+free, at every N. A channel bank is free again when the decode of its job
+ends, or when a job with a length error reaches the decoder. The next job
+loads and is constructed while the current one
 decodes, and a decoded job is traced back and sent while later ones decode.
 Every job, a status-only one included, holds an entry of the output job queue
 from the start of its decode (or its pass through the decoder) until its
