@@ -13,13 +13,15 @@ module dzg_polar_pe_fg
 );
 
   localparam int SumW = LLR_W + 1;
+  localparam int LowW = SumW / 2;
+  localparam int HighW = SumW - LowW;
+  localparam int SplitW = MAG_W / 2;
 
   // ===========================================================================
-  // Parallel-prefix helpers
+  // Negation
   // ===========================================================================
 
-  // Written as prefix networks, because a plain + or < is built as a ripple
-  // chain of full adders that does not fit the row element path.
+  // Bit i of -x flips x[i] when any lower bit is set
   function automatic logic [LLR_W-1:0] negate(input logic [LLR_W-1:0] value);
     logic [LLR_W-1:0] any_set;
     any_set = value;
@@ -31,63 +33,47 @@ module dzg_polar_pe_fg
     return value ^ {any_set[LLR_W-2:0], 1'b0};
   endfunction
 
-  function automatic logic [SumW-1:0] add(input logic [SumW-1:0] x, input logic [SumW-1:0] y,
-                                          input logic carry_in);
-    logic [SumW-1:0] generate_bits;
-    logic [SumW-1:0] propagate_bits;
-    generate_bits    = x & y;
-    propagate_bits   = x ^ y;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int d = 1; d < SumW; d *= 2) begin
-      for (int i = SumW - 1; i >= d; i--) begin
-        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-d]);
-        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-d];
-      end
-    end
-    return x ^ y ^ {generate_bits[SumW-2:0], carry_in};
-  endfunction
-
-  // x < y, as no carry out of x + ~y + 1
-  function automatic logic less(input logic [MAG_W-1:0] x, input logic [MAG_W-1:0] y);
-    logic [MAG_W-1:0] generate_bits;
-    logic [MAG_W-1:0] propagate_bits;
-    generate_bits    = x & ~y;
-    propagate_bits   = x ^ ~y;
-    generate_bits[0] = generate_bits[0] | propagate_bits[0];
-    for (int d = 1; d < MAG_W; d *= 2) begin
-      for (int i = MAG_W - 1; i >= d; i--) begin
-        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-d]);
-        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-d];
-      end
-    end
-    return !generate_bits[MAG_W-1];
-  endfunction
-
   // ===========================================================================
   // f: sign product and smaller magnitude
   // ===========================================================================
 
   // Stage and channel values stay within +-LLR_MAX, so a magnitude fits in
-  // MAG_W bits. Both signs of each magnitude are formed ahead of the compare,
-  // which then only picks one of four values.
+  // MAG_W bits. The compare runs on the one's complement magnitudes, beside
+  // the negations, and may pick either input when the magnitudes are equal.
+  // With |a| = a_ones + sign(a), a_ones < b_ones decides when b is not
+  // negative and a_ones <= b_ones when it is. Synthesis builds a compare as
+  // a ripple chain, so the high and low parts are compared apart.
+  logic [MAG_W-1:0] a_ones;
+  logic [MAG_W-1:0] b_ones;
+  logic             high_less;
+  logic             high_equal;
+  logic             low_not_above;
+  logic             a_smaller;
   logic [LLR_W-1:0] a_negated;
   logic [LLR_W-1:0] b_negated;
   logic [LLR_W-1:0] a_mag;
   logic [LLR_W-1:0] b_mag;
   logic [LLR_W-1:0] a_minus_mag;
   logic [LLR_W-1:0] b_minus_mag;
-  logic             a_smaller;
   logic             f_negative;
   logic [LLR_W-1:0] f_llr;
+  logic [ SplitW:0] low_sum;
 
-  assign a_negated   = negate(in_a);
-  assign b_negated   = negate(in_b);
-  assign a_mag       = in_a[LLR_W-1] ? a_negated : in_a;
-  assign b_mag       = in_b[LLR_W-1] ? b_negated : in_b;
-  assign a_minus_mag = in_a[LLR_W-1] ? in_a : a_negated;
-  assign b_minus_mag = in_b[LLR_W-1] ? in_b : b_negated;
-  assign a_smaller   = less(a_mag[MAG_W-1:0], b_mag[MAG_W-1:0]);
-  assign f_negative  = in_a[LLR_W-1] ^ in_b[LLR_W-1];
+  assign a_ones        = in_a[MAG_W-1:0] ^ {MAG_W{in_a[LLR_W-1]}};
+  assign b_ones        = in_b[MAG_W-1:0] ^ {MAG_W{in_b[LLR_W-1]}};
+  assign high_less     = a_ones[MAG_W-1:SplitW] < b_ones[MAG_W-1:SplitW];
+  assign high_equal    = a_ones[MAG_W-1:SplitW] == b_ones[MAG_W-1:SplitW];
+  assign low_sum       = {1'b0, a_ones[SplitW-1:0]} + (SplitW + 1)'(!in_b[LLR_W-1]);
+  assign low_not_above = low_sum <= {1'b0, b_ones[SplitW-1:0]};
+  assign a_smaller     = high_less || (high_equal && low_not_above);
+
+  assign a_negated     = negate(in_a);
+  assign b_negated     = negate(in_b);
+  assign a_mag         = in_a[LLR_W-1] ? a_negated : in_a;
+  assign b_mag         = in_b[LLR_W-1] ? b_negated : in_b;
+  assign a_minus_mag   = in_a[LLR_W-1] ? in_a : a_negated;
+  assign b_minus_mag   = in_b[LLR_W-1] ? in_b : b_negated;
+  assign f_negative    = in_a[LLR_W-1] ^ in_b[LLR_W-1];
 
   always_comb begin
     case ({
@@ -104,26 +90,43 @@ module dzg_polar_pe_fg
   // g: b plus or minus a, saturated
   // ===========================================================================
 
-  logic [ SumW-1:0] a_term;
-  logic [ SumW-1:0] g_sum;
-  logic             g_high;
-  logic             g_low;
+  // Carry select: both high halves are formed and saturated while the low
+  // half adds, and its carry picks one. The high half holds the sign bits,
+  // so saturation needs only the low half's zero flag from below.
+  logic [SumW-1:0] a_term;
+  logic [SumW-1:0] b_term;
+  logic [LowW:0] low_total;
+  logic low_zero;
+  logic [LLR_W-1:0] g_choice[2];
   logic [LLR_W-1:0] g_llr;
 
-  assign a_term = {SumW{in_beta}} ^ {in_a[LLR_W-1], in_a};
-  assign g_sum  = add({in_b[LLR_W-1], in_b}, a_term, in_beta);
-  assign g_high = !g_sum[SumW-1] && g_sum[LLR_W-1];
-  assign g_low  = g_sum[SumW-1] && (!g_sum[LLR_W-1] || (g_sum[MAG_W-1:0] == '0));
+  assign a_term    = {SumW{in_beta}} ^ {in_a[LLR_W-1], in_a};
+  assign b_term    = {in_b[LLR_W-1], in_b};
+  assign low_total = {1'b0, b_term[LowW-1:0]} + {1'b0, a_term[LowW-1:0]} + (LowW + 1)'(in_beta);
+  assign low_zero  = low_total[LowW-1:0] == '0;
 
-  always_comb begin
-    case ({
-      g_high, g_low
-    })
-      2'b10:   g_llr = LLR_W'(LLR_MAX);
-      2'b01:   g_llr = LLR_W'(-LLR_MAX);
-      default: g_llr = g_sum[LLR_W-1:0];
-    endcase
+  for (genvar carry = 0; carry < 2; carry++) begin : gen_high
+    logic [HighW-1:0] high_total;
+    logic             high_over;
+    logic             low_over;
+
+    assign high_total = b_term[SumW-1:LowW] + a_term[SumW-1:LowW] + HighW'(carry);
+    assign high_over = !high_total[HighW-1] && high_total[HighW-2];
+    assign low_over   = high_total[HighW-1]
+        && (!high_total[HighW-2] || ((high_total[HighW-3:0] == '0) && low_zero));
+
+    always_comb begin
+      case ({
+        high_over, low_over
+      })
+        2'b10:   g_choice[carry] = LLR_W'(LLR_MAX);
+        2'b01:   g_choice[carry] = LLR_W'(-LLR_MAX);
+        default: g_choice[carry] = {high_total[HighW-2:0], low_total[LowW-1:0]};
+      endcase
+    end
   end
+
+  assign g_llr   = low_total[LowW] ? g_choice[1] : g_choice[0];
 
   assign out_llr = in_g ? g_llr : f_llr;
 
