@@ -48,11 +48,11 @@ module dzg_polar_construct_build
     PASS_MARK   = 1'b1
   } pass_e;
 
-  // lowest weight among the K most reliable entries met so far
+  // a lane of the K most reliable entries, for the lowest weight
   typedef struct packed {
     logic               valid;
     logic [WeightW-1:0] weight;
-    logic [PosW-1:0]    rank;
+    logic [LaneW-1:0]   lane;
   } candidate_t;
 
   function automatic logic [PosW-1:0] deinterleave(input logic [PosW-1:0] pos,
@@ -154,9 +154,13 @@ module dzg_polar_construct_build
 
   // ===========================================================================
   // Row issue: Q^N from the most reliable row down, then natural rows up
+
+  // One idle cycle between the passes lets the weight search of the last
+  // select row finish before the first mark row reads it.
   // ===========================================================================
 
   logic                  issue_valid_q;
+  logic                  issue_gap_q;
   pass_e                 issue_pass_q;
   logic       [RowW-1:0] issue_row_q;
   table_row_t            rom_build_sequence;
@@ -165,16 +169,25 @@ module dzg_polar_construct_build
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid_q <= 1'b0;
+      issue_gap_q   <= 1'b0;
       issue_pass_q  <= PASS_SELECT;
       issue_row_q   <= '0;
     end else if (construct_build_start) begin
       issue_valid_q <= 1'b1;
       issue_pass_q  <= PASS_SELECT;
       issue_row_q   <= start_last_row;
+    end else if (issue_gap_q) begin
+      issue_gap_q   <= 1'b0;
+      issue_valid_q <= 1'b1;
     end else if (issue_valid_q) begin
       if (issue_pass_q == PASS_SELECT) begin
-        if (issue_row_q == '0) issue_pass_q <= PASS_MARK;
-        else issue_row_q <= issue_row_q - 1'b1;
+        if (issue_row_q == '0) begin
+          issue_pass_q  <= PASS_MARK;
+          issue_gap_q   <= 1'b1;
+          issue_valid_q <= 1'b0;
+        end else begin
+          issue_row_q <= issue_row_q - 1'b1;
+        end
       end else begin
         if (issue_row_q == last_row) issue_valid_q <= 1'b0;
         else issue_row_q <= issue_row_q + 1'b1;
@@ -268,26 +281,21 @@ module dzg_polar_construct_build
   // Select: left_q counts down the Q_I entries still to be found. The entry
   // that brings it to zero is the least reliable of Q_I and sets the rank
   // threshold; it and the next one or two up are the PC entries.
-  logic       [       CountW-1:0]              left_q;
-  logic       [         PosW-1:0]              rank_min_q;
-  logic       [         N_PC-1:0]              pc_valid_q;
-  logic       [         N_PC-1:0][   PosW-1:0] pc_rank_q;
-  candidate_t                                  wm_best_q;
-  logic                                        select_step;
-  logic       [      PrefixW-1:0]              running;
-  logic       [  ROW_ENTRIES-1:0][PrefixW-1:0] prefix;
-  logic       [  ROW_ENTRIES-1:0]              hit_last;
-  logic       [  ROW_ENTRIES-1:0]              hit_second;
-  logic       [  ROW_ENTRIES-1:0]              hit_third;
-  logic       [  ROW_ENTRIES-1:0]              in_top;
-  logic       [         PosW-1:0]              rank_last;
-  logic       [         PosW-1:0]              rank_second;
-  logic       [         PosW-1:0]              rank_third;
-  logic       [       CountW-1:0]              left_next;
-  candidate_t [  ROW_ENTRIES-1:0]              lane_candidate;
-  candidate_t [ROW_ENTRIES/2-1:0]              pair_best;
-  candidate_t [ROW_ENTRIES/4-1:0]              quad_best;
-  candidate_t                                  row_best;
+  logic [     CountW-1:0]              left_q;
+  logic [       PosW-1:0]              rank_min_q;
+  logic [       N_PC-1:0]              pc_valid_q;
+  logic [       N_PC-1:0][   PosW-1:0] pc_rank_q;
+  logic                                select_step;
+  logic [    PrefixW-1:0]              running;
+  logic [ROW_ENTRIES-1:0][PrefixW-1:0] prefix;
+  logic [ROW_ENTRIES-1:0]              hit_last;
+  logic [ROW_ENTRIES-1:0]              hit_second;
+  logic [ROW_ENTRIES-1:0]              hit_third;
+  logic [ROW_ENTRIES-1:0]              in_top;
+  logic [       PosW-1:0]              rank_last;
+  logic [       PosW-1:0]              rank_second;
+  logic [       PosW-1:0]              rank_third;
+  logic [     CountW-1:0]              left_next;
 
   assign select_step = e2_valid_q && (e2_pass_q == PASS_SELECT);
 
@@ -306,18 +314,9 @@ module dzg_polar_construct_build
       rank_last |= hit_last[lane] ? e2_rank_q[lane] : '0;
       rank_second |= hit_second[lane] ? e2_rank_q[lane] : '0;
       rank_third |= hit_third[lane] ? e2_rank_q[lane] : '0;
-      lane_candidate[lane] = candidate_t'{in_top[lane], e2_weight_q[lane], e2_rank_q[lane]};
     end
     left_next = (left_q > CountW'(prefix[ROW_ENTRIES-1]))
         ? left_q - CountW'(prefix[ROW_ENTRIES-1]) : '0;
-
-    for (int pair = 0; pair < ROW_ENTRIES / 2; pair++) begin
-      pair_best[pair] = pick(lane_candidate[2*pair], lane_candidate[2*pair+1]);
-    end
-    for (int quad = 0; quad < ROW_ENTRIES / 4; quad++) begin
-      quad_best[quad] = pick(pair_best[2*quad], pair_best[2*quad+1]);
-    end
-    row_best = pick(quad_best[0], quad_best[1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,12 +325,10 @@ module dzg_polar_construct_build
       rank_min_q <= '0;
       pc_valid_q <= '0;
       pc_rank_q  <= '0;
-      wm_best_q  <= '0;
     end else if (setup_q) begin
       left_q     <= CountW'(job_q.k) + (job_q.pc ? CountW'(N_PC) : '0);
       rank_min_q <= '0;
       pc_valid_q <= '0;
-      wm_best_q  <= '0;
     end else if (select_step) begin
       left_q <= left_next;
       if (|hit_last) begin
@@ -349,10 +346,69 @@ module dzg_polar_construct_build
         pc_valid_q[2] <= 1'b1;
         pc_rank_q[2]  <= rank_third;
       end
-      if (job_q.pc_wm && row_best.valid
-          && (!wm_best_q.valid || (row_best.weight < wm_best_q.weight))) begin
-        wm_best_q <= row_best;
-      end
+    end
+  end
+
+  // Minimum weight: the lanes of a select row in the K most reliable go to
+  // E3, where the row's lowest weight is found and kept when it is lower
+  // than every one before.
+  logic                                        wm_e3_valid_q;
+  logic       [         RowW-1:0]              wm_e3_row_q;
+  logic       [  ROW_ENTRIES-1:0]              wm_e3_eligible_q;
+  logic       [  ROW_ENTRIES-1:0][WeightW-1:0] wm_e3_weight_q;
+  candidate_t [  ROW_ENTRIES-1:0]              lane_candidate;
+  candidate_t [ROW_ENTRIES/2-1:0]              pair_best;
+  candidate_t [ROW_ENTRIES/4-1:0]              quad_best;
+  candidate_t                                  row_best;
+  logic                                        wm_valid_q;
+  logic       [      WeightW-1:0]              wm_weight_q;
+  logic       [         PosW-1:0]              wm_rank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wm_e3_valid_q <= 1'b0;
+    end else begin
+      wm_e3_valid_q <= select_step && job_q.pc_wm;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_step) begin
+      wm_e3_row_q      <= e2_row_q;
+      wm_e3_eligible_q <= in_top;
+      wm_e3_weight_q   <= e2_weight_q;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
+      lane_candidate[lane] = candidate_t'{
+          wm_e3_eligible_q[lane],
+          wm_e3_weight_q[lane],
+          LaneW'(lane)
+      };
+    end
+    for (int pair = 0; pair < ROW_ENTRIES / 2; pair++) begin
+      pair_best[pair] = pick(lane_candidate[2*pair], lane_candidate[2*pair+1]);
+    end
+    for (int quad = 0; quad < ROW_ENTRIES / 4; quad++) begin
+      quad_best[quad] = pick(pair_best[2*quad], pair_best[2*quad+1]);
+    end
+    row_best = pick(quad_best[0], quad_best[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wm_valid_q  <= 1'b0;
+      wm_weight_q <= '0;
+      wm_rank_q   <= '0;
+    end else if (setup_q) begin
+      wm_valid_q <= 1'b0;
+    end else if (wm_e3_valid_q && row_best.valid
+                 && (!wm_valid_q || (row_best.weight < wm_weight_q))) begin
+      wm_valid_q  <= 1'b1;
+      wm_weight_q <= row_best.weight;
+      wm_rank_q   <= {wm_e3_row_q, LaneW'(ROW_ENTRIES - 1) - row_best.lane};
     end
   end
 
@@ -362,7 +418,7 @@ module dzg_polar_construct_build
 
   always_comb begin
     for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
-      mark_pc[lane] = wm_best_q.valid && (e2_rank_q[lane] == wm_best_q.rank);
+      mark_pc[lane] = wm_valid_q && (e2_rank_q[lane] == wm_rank_q);
       for (int index = 0; index < N_PC; index++) begin
         mark_pc[lane] |= pc_valid_q[index] && (e2_rank_q[lane] == pc_rank_q[index]);
       end
