@@ -34,11 +34,13 @@ ERR_SHARE = 0.15
 BURST_SHARE = 0.05
 
 # Puncturing codes whose map changes when T moves by one. T shares most of
-# its positions with the punctured ones, so few codes show it: with E from
-# 3N/4 and K near 7E/16 (a search over every A found no such code with
-# E < 3N/4).
+# its positions with the punctured ones, so few codes show it, all with E
+# from 3N/4 up. Below 3N/4 a search over every A and E found none, so a T
+# one off there cannot be seen, and the codes of T2_PAIRS change when it
+# moves by two.
 T_PAIRS = ((13, 48), (15, 50), (23, 96), (31, 99), (42, 192), (67, 195), (95, 384), (158, 395),
            (172, 768), (375, 899))
+T2_PAIRS = ((12, 42), (21, 74), (24, 92), (42, 188), (93, 380), (168, 764))
 T_SEARCH = 12
 
 
@@ -190,13 +192,13 @@ def boundary_pairs(a, nmax_log):
     return pairs
 
 
-def t_sensitive(a, e, nmax_log, sequence, pattern):
+def t_sensitive(a, e, nmax_log, sequence, pattern, step=1):
     p = derive(a, e, nmax_log)
     if p['mode'] != PUNCT or p['n'] > nmax_log:
         return False
     try:
         leaf = construct(p, sequence, pattern)[0]
-        return any(construct(p, sequence, pattern, shift)[0] != leaf for shift in (-1, 1))
+        return any(construct(p, sequence, pattern, shift)[0] != leaf for shift in (-step, step))
     except Impossible:
         return False
 
@@ -204,12 +206,13 @@ def t_sensitive(a, e, nmax_log, sequence, pattern):
 def t_pairs(nmax_log, rng, sequence, pattern):
     """The listed T-sensitive codes of the build, and more found at random."""
     pairs = set()
-    for a, e in T_PAIRS:
-        if derive(a, e, N_STD_LOG)['n'] > nmax_log:
-            continue
-        if not t_sensitive(a, e, nmax_log, sequence, pattern):
-            raise SystemExit('A = %d E = %d does not depend on T' % (a, e))
-        pairs.add((a, e))
+    for step, listed in ((1, T_PAIRS), (2, T2_PAIRS)):
+        for a, e in listed:
+            if derive(a, e, N_STD_LOG)['n'] > nmax_log:
+                continue
+            if not t_sensitive(a, e, nmax_log, sequence, pattern, step):
+                raise SystemExit('A = %d E = %d does not depend on T' % (a, e))
+            pairs.add((a, e))
     for n in range(6, min(nmax_log, N_STD_LOG) + 1):
         size = 2 ** n
         for _ in range(T_SEARCH):
