@@ -154,10 +154,10 @@ module dzg_polar_construct_build
 
   // ===========================================================================
   // Row issue: Q^N from the most reliable row down, then natural rows up
+  // ===========================================================================
 
   // One idle cycle between the passes lets the weight search of the last
   // select row finish before the first mark row reads it.
-  // ===========================================================================
 
   logic                  issue_valid_q;
   logic                  issue_gap_q;
@@ -280,7 +280,7 @@ module dzg_polar_construct_build
 
   // Select: left_q counts down the Q_I entries still to be found. The entry
   // that brings it to zero is the least reliable of Q_I and sets the rank
-  // threshold; it and the next one or two up are the PC entries.
+  // threshold. With n_PC = 3, it and the next one or two up are PC entries.
   logic [     CountW-1:0]              left_q;
   logic [       PosW-1:0]              rank_min_q;
   logic [       N_PC-1:0]              pc_valid_q;
