@@ -247,7 +247,7 @@ Stage LLRs, stages 5 to 9   8 copies x 31 rows x 256         Flops
 Stage LLRs, stages 1 to 4   8 copies x 30 x 8                Flops
 Pointer table               8 slots x 9 stages x 8, one-hot  Flops
 Partial sums                8 slots x 1,023                  Flops
-Maps                        3 x (1,024 x 2 + 1,023)          Flops
+Maps                        3 x (1,024 x 2 + 1,022)          Flops
 Traceback buffers           3 x 1,024 x 32                   Single-port macros
                                                              (4 x 256 x 32
                                                              each)

@@ -33,7 +33,9 @@ Signal         Dir    Bits  Description
 =============  =====  ====  ==================================================
 
 The build parameters are given in the following table. They are readable in
-the CONFIG register.
+the CONFIG register. Builds with a smaller N_MAX serve the formal proofs only.
+They clamp n to log2 N_MAX, and a code whose K + n_PC exceeds the positions
+left is outside their scope.
 
 =========  =======  ==========================================================
 Parameter  Product  Meaning
@@ -389,7 +391,9 @@ A job's decode takes D cycles, the sum of the cycles of its operations and of
 its job end, so D = (sum of its operations' cycles) + 3. The first
 operation of the next job can issue in the cycle after that, when its LLRs are
 loaded, its construction is finished and a traceback buffer is free.
-Construction takes at most N / 4 + 16 cycles after the header is accepted.
+Construction takes at most N / 4 + 16 cycles from the cycle in which the
+constructor takes the job's descriptor, which it does once the previous
+construction has finished and one of the MAPS = 3 map buffers is free.
 The traceback of a decoded job takes K + 8 cycles at most, and its payload
 beats then leave at one per cycle while the output is ready.
 
