@@ -27,7 +27,6 @@ module dzg_polar_pe_small
 );
 
   // Stage s of a copy is held in values 2^s - 2 to 2^(s+1) - 3
-
   function automatic int stage_base(input int s);
     return (1 << s) - 2;
   endfunction
