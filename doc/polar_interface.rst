@@ -139,7 +139,9 @@ Bits        Field     Legal values
 Every other code parameter is derived from A and E as section 3 gives, so
 software cannot describe an inconsistent code. A is the payload of one code
 block. A UCI payload that the standard segments into two code blocks is sent
-as two jobs, each with its own A, E and CRC.
+as two jobs, each with its own A, E and CRC, and the filler bit that the
+standard places ahead of the first block of an odd payload counts in that
+block's A.
 
 2.2 LLR beats
 -------------
@@ -220,7 +222,7 @@ The construction follows 3GPP TS 38.212, clause 5.3.1.2, with I_IL = 0.
    puncturing it holds J(n) for n = 0 to N - E - 1, and in addition the
    positions 0 to T - 1, where T = ceil(3N/4 - E/2) when E >= 3N/4 and
    T = ceil(9N/16 - E/4) otherwise. In integers, T = floor((3N - 2E + 3) / 4)
-   and T = floor((9N - 4E + 15) / 16), each taken as zero when negative.
+   and T = floor((9N - 4E + 15) / 16).
 #. Q_I holds the K + n_PC most reliable positions of Q^N that are not in
    Q_F,tmp. Every other position is frozen.
 #. When n_PC = 3, the n_PC - n_PC^wm least reliable positions of Q_I are
@@ -271,15 +273,15 @@ complement unless marked unsigned.
 =============  ==========  ====================================================
 Value          Width       Range
 =============  ==========  ====================================================
-Channel        CH_W = 6    [-31, +31], CH_MAX = 31
-Stage LLR      LLR_W = 8   [-127, +127], LLR_MAX = 127
-Path metric    17          Unsigned, at most N x 127 = 130,048
+Channel        CH_W = 5    [-15, +15], CH_MAX = 15
+Stage LLR      LLR_W = 7   [-63, +63], LLR_MAX = 63
+Path metric    16          Unsigned, at most N x 63 = 64,512
 =============  ==========  ====================================================
 
-The recommended input scaling is an LLR of 2 y / sigma^2 times the factor
-given in the architecture document, rounded to the nearest integer and
-saturated to a byte, for a received BPSK value y = 1 - 2b plus noise of
-variance sigma^2.
+The recommended input scaling is an LLR of 3 x 2 y / sigma^2, rounded to the
+nearest integer and saturated to a byte, for a received BPSK value
+y = 1 - 2b plus noise of variance sigma^2. The widths and the factor were
+chosen by the accuracy study of the architecture document, smallest first.
 
 4.3 Code tree and partial sums
 ------------------------------
@@ -318,7 +320,10 @@ abs(lambda) when b differs from the hard decision, and 0 otherwise.
 
 *Rate-0 node at stage s.* PM grows by the sum of abs(lambda[m]) over the
 node's LLRs with lambda[m] < 0. The node's partial sums are zero. The PC
-register rotates 2^s mod 5 times.
+register rotates 2^s mod 5 times. Without saturation this equals the sum of
+the frozen leaves' penalties, but it can differ from leaf-by-leaf decoding
+when a g inside the node would saturate, so a model must skip the node as
+given here.
 
 *Frozen leaf.* The bit is 0. PM grows by its penalty. The PC register rotates
 once.

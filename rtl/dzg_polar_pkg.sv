@@ -64,9 +64,9 @@ package dzg_polar_pkg;
 
   // channel values after saturation, and stage values, two's complement with
   // a symmetric range
-  localparam int CH_W        = 6;
+  localparam int CH_W        = 5;
   localparam int CH_MAX      = (1 << (CH_W - 1)) - 1;
-  localparam int LLR_W       = 8;
+  localparam int LLR_W       = 7;
   localparam int LLR_MAX     = (1 << (LLR_W - 1)) - 1;
   localparam int MAG_W       = LLR_W - 1;
 

@@ -13,7 +13,7 @@ TABLE_PATH = ROOT / 'dv' / 'tests' / 'fixtures' / 'nr_polar_tables.txt'
 
 A_MIN, A_MAX = 12, 1012
 E_MAX        = 8192
-CH_MAX       = 31
+CH_MAX       = 15
 BEAT_LLRS    = 16
 
 ERR_NONE, ERR_A, ERR_E, ERR_LIST, ERR_RESERVED, ERR_SHORT, ERR_LONG = range(7)
@@ -131,7 +131,7 @@ class Stream:
         for index in range(count):
             if cut is not None and index == cut:
                 self.lines.append('R')
-            data = [rng.choice((-128, -127, 127, 0, 31, -31, 32, -32))
+            data = [rng.choice((-128, -127, 127, 0, CH_MAX, -CH_MAX, CH_MAX + 1, -CH_MAX - 1))
                     if rng.random() < 0.2 else rng.randint(-128, 127)
                     for _ in range(BEAT_LLRS)]
             values.extend(data)

@@ -30,7 +30,7 @@ import sys
 # Contract values
 # =============================================================================
 
-LLR_MAX = 127
+LLR_MAX = 63
 PC_W = 5
 CRC_GEN = {6: 0x21, 11: 0x621}
 OP_STAGE, OP_RATE0, OP_LEAF = 0, 1, 2

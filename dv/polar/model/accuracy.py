@@ -41,8 +41,8 @@ POINTS = {
 }
 
 # widths (CH_W, LLR_W) and input scale of the specified decoder
-WIDTHS = (6, 8)
-SCALE  = 4.0
+WIDTHS = (polar_model.CH_W, polar_model.LLR_W)
+SCALE  = 3.0
 
 # sweep: width pairs smallest total first, then input scales
 SWEEP_WIDTHS = ((5, 6), (5, 7), (6, 7), (5, 8), (6, 8), (7, 8))

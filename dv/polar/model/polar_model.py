@@ -19,8 +19,8 @@ P_LANES    = 32
 LLRS_BEAT  = 16
 BITS_BEAT  = 64
 
-CH_W       = 6
-LLR_W      = 8
+CH_W       = 5
+LLR_W      = 7
 LISTS      = (1, 2, 4, 8)
 
 INFO_LEAF_CYCLES = 3

@@ -16,7 +16,7 @@ import nr_polar  # noqa: E402
 import polar_model  # noqa: E402
 
 # stream LLR = round(NOISE_SCALE x 2 y / sigma^2), saturated to a byte
-NOISE_SCALE = 4.0
+NOISE_SCALE = 3.0
 
 # LLR beats after a header that fails its own checks, when its A and E give
 # no code length

@@ -108,7 +108,8 @@ def reference_cycles(cons, lanes=32):
 # Scalar list decoder
 # =============================================================================
 
-def reference_decode(cons, ch, lst, ch_max=31, llr_max=127, skip_rate0=True):
+def reference_decode(cons, ch, lst, ch_max=FixedPoint().ch_max, llr_max=FixedPoint().llr_max,
+                     skip_rate0=True):
     """Scalar CA-SCL, one path at a time, each node LLR rebuilt from the
     path's earlier bits. Returns (payload, crc_pass, metric, rank)."""
     n = cons.n
@@ -440,7 +441,7 @@ def test_rate0_skip_exact_without_saturation():
 
 
 def test_rate0_skip_with_saturation():
-    # With LLR_W = 8 a stage sum can saturate on the way to a frozen leaf, so
+    # With LLR_W = 7 a stage sum can saturate on the way to a frozen leaf, so
     # the leaf-by-leaf metric may be lower; the skip sums the node's values.
     count, total = rate0_mismatches(FixedPoint())
     print('rate-0 skip against leaf by leaf, default widths: %d of %d blocks differ' % (count, total))
