@@ -7,9 +7,10 @@
 Jobs of random length N are walked as the decoder's scheduler walks the code
 tree, with random leaf types, rate-0 nodes, channel values, partial-sum bits
 and path forks. The reference keeps a full private copy of every stage for
-every slot, and a fork copies all stages of the parent. Lines:
+every slot, and a fork copies all stages of the parent. The channel and
+stage widths are read from the package. Lines:
 
-  build L_MAX P NMAX_LOG
+  build L_MAX P NMAX_LOG CH_W LLR_W
   c OPV KIND G ROOT STAGE ROW LAST LEAF LTYPE CHA CHB BETA FORK PARENT LCHK LEAF PEN
   end
 
@@ -20,17 +21,17 @@ or lane i in the i-th field from the least significant bit.
 """
 
 import argparse
+import os
 import random
+import re
 import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 
 # =============================================================================
 # Contract values
 # =============================================================================
 
-CH_W = 6
-CH_MAX = 31
-LLR_W = 8
-LLR_MAX = 127
 N_MIN_LOG = 5
 
 OP_STAGE, OP_RATE0, OP_LEAF = 0, 1, 2
@@ -38,6 +39,23 @@ LEAF_FROZEN, LEAF_INFO, LEAF_PC = 0, 1, 2
 
 INFO_IDLE = 2
 JOB_END_IDLE = 3
+
+# channel and stage widths, read from the package by read_widths()
+CH_W = CH_MAX = LLR_W = LLR_MAX = None
+
+
+def read_widths(path):
+    global CH_W, CH_MAX, LLR_W, LLR_MAX
+    text = open(path).read()
+    widths = {}
+    for name in ('CH_W', 'LLR_W'):
+        found = re.search(r'localparam\s+int\s+%s\s*=\s*(\d+)\s*;' % name, text)
+        if not found:
+            raise RuntimeError('%s not found in %s' % (name, path))
+        widths[name] = int(found.group(1))
+    CH_W, LLR_W = widths['CH_W'], widths['LLR_W']
+    CH_MAX = (1 << (CH_W - 1)) - 1
+    LLR_MAX = (1 << (LLR_W - 1)) - 1
 
 
 def sat(value):
@@ -353,15 +371,18 @@ def main():
     parser.add_argument('--nmax-log', type=int, default=10)
     parser.add_argument('--cycles', type=int, default=20000,
                         help='jobs are added until the stimulus is this long')
+    parser.add_argument('--package', default=os.path.join(ROOT, 'rtl', 'dzg_polar_pkg.sv'),
+                        help='package that gives CH_W and LLR_W')
     parser.add_argument('--out', required=True)
     args = parser.parse_args()
+    read_widths(args.package)
 
     rng = random.Random(args.seed)
     stats = dict.fromkeys(['jobs', 'leaves', 'forks', 'stage_rows', 'rate0_rows', 'rate0_multi',
                            'rate0_root', 'reused', 'shared', 'killed'], 0)
     lists = [l for l in (1, 2, 4, 8) if l <= args.lmax]
     with open(args.out, 'w') as handle:
-        handle.write('build %d %d %d\n' % (args.lmax, args.p, args.nmax_log))
+        handle.write('build %d %d %d %d %d\n' % (args.lmax, args.p, args.nmax_log, CH_W, LLR_W))
         writer = Writer(args, rng, handle)
         reference = Reference(args.lmax, args.p, args.nmax_log)
         writer.idle(2)

@@ -154,6 +154,8 @@ module tb_dzg_polar_pe;
     int     l_max;
     int     lanes;
     int     nmax_log;
+    int     ch_w;
+    int     llr_w;
     bit     ended;
     cycle_t item;
 
@@ -162,13 +164,16 @@ module tb_dzg_polar_pe;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
 
-    code = $fscanf(fd, "%s %d %d %d", key, l_max, lanes, nmax_log);
-    if (code != 4 || key != "build") $fatal(1, "%s does not start with a build line", path);
-    if (l_max != L_MAX || lanes != P || nmax_log != NMAX_LOG) begin
-      $fatal(1, "vectors for L_MAX %0d, P %0d, NMAX_LOG %0d, DUT built for %0d, %0d, %0d", l_max,
-             lanes, nmax_log, L_MAX, P, NMAX_LOG);
+    code = $fscanf(fd, "%s %d %d %d %d %d", key, l_max, lanes, nmax_log, ch_w, llr_w);
+    if (code != 6 || key != "build") $fatal(1, "%s does not start with a build line", path);
+    if (l_max != L_MAX || lanes != P || nmax_log != NMAX_LOG || ch_w != CH_W || llr_w != LLR_W)
+    begin
+      $fatal(
+          1,
+          "vectors for L_MAX %0d, P %0d, NMAX_LOG %0d, CH_W %0d, LLR_W %0d, DUT built for %0d, %0d, %0d, %0d, %0d",
+          l_max, lanes, nmax_log, ch_w, llr_w, L_MAX, P, NMAX_LOG, CH_W, LLR_W);
     end
-    $display("L_MAX %0d, P %0d, N_MAX %0d", L_MAX, P, N_MAX);
+    $display("L_MAX %0d, P %0d, N_MAX %0d, CH_W %0d, LLR_W %0d", L_MAX, P, N_MAX, CH_W, LLR_W);
 
     errors              = 0;
     cycle               = 0;
