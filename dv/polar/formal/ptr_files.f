@@ -1,0 +1,3 @@
+dzg_polar_pkg.sv
+dzg_polar_pe_ptr.sv
+dzg_polar_ptr_formal.sv
