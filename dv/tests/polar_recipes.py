@@ -624,6 +624,253 @@ COMMANDS_HEADER = "# trigger op addr data mask resp"
 
 
 # =============================================================================
+# Further top-level cases
+# =============================================================================
+
+# These recipes also use the triggers hN (N headers taken, then right after
+# the header while its packet is open) and aN (N cycles after the latest
+# cycle in which the decode of the newest accepted job can end, for a job
+# entering a block with nothing else under construction or decode), the
+# operations K (data 1 holds the output, 0 releases it) and Q (at least addr
+# jobs inside the block), and the +RESET kind soft_flow, which writes the
+# soft reset while a packet of sixteen beats or more flows at full rate.
+
+def header_errors(draw, count):
+    """Jobs rejected on their header, codes 1 to 4, some with the LLR beats
+    of a legal code and some with two beats only."""
+    shapes = [(11, 64, 8, 0), (1013, 2000, 8, 0), (20, 30, 8, 0), (12, 8193, 8, 0), (12, 32, 3, 0),
+              (12, 32, 0x84, 0), (40, 200, 2, 1 << 71), (501, 1024, 8, 1), (200, 400, 16, 0), (0xFFFF, 0, 8, 0)]
+    jobs = []
+    for _ in range(count):
+        a, e, lst, reserved = shapes[int(draw.rng.integers(len(shapes)))]
+        jobs.append(header_job(draw, a, e, lst, reserved=reserved))
+    if any(j.result.err not in (1, 2, 3, 4) for j in jobs):
+        raise SystemExit("header_errors made a job without a header error")
+    return jobs
+
+
+# Jobs held inside the block once the output job queue is full of
+# status-only jobs: eleven queue entries and four descriptor entries.
+BACKLOG_INSIDE = 11 + 4
+
+
+def status_backlog(draw):
+    """Runs of status-only jobs behind a stalled output, the second behind a
+    decoded job, each followed by good jobs."""
+    jobs = header_errors(draw, 18)
+    jobs += [small_job(draw), job(draw, 501, 1024, 8), small_job(draw), job(draw, 200, 400, 2)]
+    jobs += [job(draw, 300, 600, 8)] + header_errors(draw, 14)
+    jobs += [small_job(draw), job(draw, 40, 200, 4), small_job(draw)]
+    return jobs
+
+
+def status_backlog_commands():
+    return [command("c1", "B", 2000),
+            command("c0", "Q", BACKLOG_INSIDE),
+            command("s22", "B", 2000),
+            command("c0", "Q", BACKLOG_INSIDE)]
+
+
+def long_payload_job(draw):
+    """A decoded job of sixteen payload beats."""
+    a = int(draw.rng.integers(961, 1013))
+    e = int(draw.rng.choice([1024, 1100, 2000, 8192]))
+    return job(draw, a, e)
+
+
+def soft_open_packet(draw):
+    jobs = []
+    for _ in range(6):
+        jobs += [long_payload_job(draw), small_job(draw), job(draw, 300, 600, draw.lst())]
+    jobs += [small_job(draw) for _ in range(3)]
+    return jobs
+
+
+def reset_first_edges(draw):
+    return reset_jobs(draw, 24)
+
+
+def reset_mid_construct(draw):
+    """Four jobs of N = 1,024 entering an idle block, each reset right after
+    its header, with good jobs between them and after the last."""
+    return [job(draw, 501, 1024, 8), small_job(draw), job(draw, 300, 600, 4),
+            job(draw, 1012, 2000, 4), small_job(draw), job(draw, 200, 400, 2),
+            job(draw, 200, 1000, 8), small_job(draw), job(draw, 40, 200, 1),
+            job(draw, 400, 900, 2), small_job(draw), job(draw, 300, 600, 8), job(draw, 501, 1024, 1)]
+
+
+def soft_reset_commands(trigger, phases):
+    return [command(trigger, "S", data=1, mask=phases), command("c0", "D", 40, mask=0), command("c0", "S", data=0, mask=0)]
+
+
+PHASE_INPUT = 0x1
+RESET_LOW = 6
+
+
+def reset_mid_construct_commands():
+    # The budget is raised before each reset so that an input beat is offered
+    # in the first cycle after it.
+    lines = [command("pre", "E", data=1),
+             command("h1", "E", data=3),
+             command("c0", "H", RESET_LOW, mask=PHASE_INPUT),
+             command("s2", "E", data=4)]
+    lines += soft_reset_commands("h1", PHASE_INPUT)
+    lines += [command("c0", "E", data=6),
+              command("s4", "E", data=7),
+              command("h1", "E", data=9),
+              command("c0", "H", RESET_LOW, mask=PHASE_INPUT),
+              command("s6", "E", data=10)]
+    lines += soft_reset_commands("h1", PHASE_INPUT)
+    lines += [command("c0", "E", data=0xFFFFFFFF)]
+    return lines
+
+
+# Cycles after the decode-end bound at which each traced-back job is reset.
+# With N = 1,024 the bound lies at most about 220 cycles after the real end
+# of the decode, so every offset stays below K = 512.
+TRACEBACK_OFFSETS = (0, 60, 150, 240)
+
+
+def reset_mid_traceback(draw):
+    """A reference job, then four jobs of the same code reset in their
+    traceback, the last two behind a job held on the output."""
+    code = (501, 1024, 8)
+    return [job(draw, *code), job(draw, *code), small_job(draw), job(draw, 300, 600, 4),
+            job(draw, *code), small_job(draw),
+            small_job(draw), job(draw, *code), small_job(draw), job(draw, 200, 400, 8),
+            small_job(draw), job(draw, *code), small_job(draw), job(draw, 300, 600, 2), job(draw, 501, 1024, 1)]
+
+
+def reset_mid_traceback_commands():
+    first, second, third, fourth = ("a%d" % offset for offset in TRACEBACK_OFFSETS)
+    lines = [command("pre", "E", data=1),
+             command("s1", "E", data=2),
+             command(first, "E", data=3),
+             command("c0", "H", RESET_LOW, mask=0),
+             command("c0", "E", data=4),
+             command("s3", "E", data=5),
+             command(second, "S", data=1, mask=0),
+             command("c0", "D", 40, mask=0),
+             command("c0", "E", data=6),
+             command("c0", "S", data=0, mask=0)]
+
+    # the output held on a small decoded job
+    lines += [command("s4", "K", data=1),
+              command("c0", "E", data=7),
+              command("c1500", "E", data=8),
+              command(third, "E", data=9),
+              command("c0", "K", data=0),
+              command("c0", "H", RESET_LOW, mask=0),
+              command("c0", "E", data=10),
+              command("s6", "K", data=1),
+              command("c0", "E", data=11),
+              command("c1500", "E", data=12),
+              command(fourth, "S", data=1, mask=0),
+              command("c0", "D", 40, mask=0),
+              command("c0", "E", data=0xFFFFFFFF),
+              command("c0", "S", data=0, mask=0)]
+    return lines
+
+
+def a1012_e8192(draw):
+    """Repetition from 8,192 values to N = 1,024 and to N = 256, noisy."""
+    jobs = [job(draw, 1012, 8192, 8, snr=working_snr(1012, 8192) + offset) for offset in (0.0, -0.5, 0.5, -1.0)]
+    jobs += [job(draw, 12, 8192, lst, snr=working_snr(12, 8192) + offset)
+             for lst, offset in ((8, 0.0), (8, -2.0), (4, -1.0), (2, 0.5), (1, 1.0))]
+    if any(nr_polar.derive(j.a, j.e).mode != nr_polar.REPETITION for j in jobs) or jobs[0].n != 1024:
+        raise SystemExit("a1012_e8192 codes are not repetition at N = 1,024")
+    return jobs
+
+
+def code_of(draw, size, mode, tries=4000):
+    """A random legal (A, E) whose code length and rate-matching mode match."""
+    for _ in range(tries):
+        a = int(draw.rng.integers(12, min(1012, size - 8) + 1))
+        if mode == nr_polar.REPETITION:
+            e = int(draw.rng.integers(size, 2 * size + 1))
+        else:
+            e = int(draw.rng.integers(a + 6, size))
+        if legal_code_of(a, e, size, mode):
+            return a, e
+    return None
+
+
+def legal_code_of(a, e, size, mode):
+    try:
+        p = nr_polar.derive(a, e)
+    except ValueError:
+        return False
+    return p.size == size and p.mode == mode and e >= p.k + p.n_pc
+
+
+def list_sizes_mixed(draw):
+    """Every code length with every rate-matching mode it allows, each list
+    size at least three times, in random order and noise."""
+    targets = []
+    for size in (32, 64, 128, 256, 512, 1024):
+        for mode in (nr_polar.REPETITION, nr_polar.PUNCTURING, nr_polar.SHORTENING):
+            code = code_of(draw, size, mode)
+            if code:
+                targets.append(code)
+    if {nr_polar.derive(a, e).size for a, e in targets} != {32, 64, 128, 256, 512, 1024} or \
+            {nr_polar.derive(a, e).mode for a, e in targets} != {nr_polar.REPETITION, nr_polar.PUNCTURING,
+                                                                  nr_polar.SHORTENING}:
+        raise SystemExit("list_sizes_mixed lacks a length or a mode")
+    sizes = [size for size in LISTS if size <= draw.l_max]
+    lists = [sizes[index % len(sizes)] for index in range(len(targets))]
+    while min(lists.count(size) for size in sizes) < 3:
+        lists.append(sizes[len(lists) % len(sizes)])
+        targets.append(targets[int(draw.rng.integers(len(targets)))])
+    lists = [int(size) for size in draw.rng.permutation(lists)]
+    order = draw.rng.permutation(len(targets))
+    jobs = []
+    for index in order:
+        a, e = targets[int(index)]
+        snr = None if draw.rng.random() < 0.15 else working_snr(a, e) + float(draw.rng.uniform(-1.5, 1.0))
+        jobs.append(job(draw, a, e, lists[int(index)], snr=snr))
+    return jobs
+
+
+def two_early_tlasts(draw):
+    """Two early tlasts in a row, once with the header alone first and once
+    second, then long jobs, each followed by good jobs."""
+    def header_alone(a, e, lst):
+        return polar_vectors.header_only_job(draw.tag(), a, e, lst, l_max=draw.l_max)
+
+    jobs = [small_job(draw),
+            job(draw, 30, 100, 4, extra=-2), header_alone(100, 256, 4),
+            small_job(draw), job(draw, 501, 1024, 8), job(draw, 300, 600, 2),
+            header_alone(501, 1024, 8), job(draw, 200, 400, 2, extra=-10),
+            job(draw, 12, 32, 8), job(draw, 300, 600, 8),
+            job(draw, 19, 64, 4, extra=1),
+            small_job(draw), job(draw, 501, 1024, 4),
+            job(draw, 501, 1024, 8, extra=3),
+            job(draw, 40, 200, 1), small_job(draw), job(draw, 300, 600, 4)]
+    codes = [j.result.err for j in jobs]
+    if codes.count(ERR_SHORT) != 4 or codes.count(ERR_LONG) != 2:
+        raise SystemExit("two_early_tlasts framing gave codes %s" % codes)
+    return jobs
+
+
+RECIPES.update({
+    "status_backlog": status_backlog,
+    "soft_open_packet": soft_open_packet,
+    "reset_first_edges": reset_first_edges,
+    "reset_mid_construct": reset_mid_construct,
+    "reset_mid_traceback": reset_mid_traceback,
+    "a1012_e8192": a1012_e8192,
+    "list_sizes_mixed": list_sizes_mixed,
+    "two_early_tlasts": two_early_tlasts,
+})
+
+COMMANDS.update({
+    "status_backlog": status_backlog_commands,
+    "reset_mid_construct": reset_mid_construct_commands,
+    "reset_mid_traceback": reset_mid_traceback_commands,
+})
+
+
+# =============================================================================
 # Command line
 # =============================================================================
 

@@ -171,6 +171,10 @@ module dzg_polar_scoreboard (
     return -1;
   endfunction
 
+  function automatic bit pending(input int unsigned job);
+    return (job < job_count) && (job_fate[job] == FATE_PENDING);
+  endfunction
+
   function automatic void skip_resolved();
     while ((current_job < job_count) && (job_fate[current_job] != FATE_PENDING)) current_job++;
   endfunction
@@ -241,6 +245,16 @@ module dzg_polar_scoreboard (
     end
   endfunction
 
+  // A soft reset written while the output flows: the open packet may go on
+  // until the reset takes effect, and is then closed by its aborted status
+  // beat. Every later job is dropped.
+  bit abort_open;
+
+  function automatic void soft_reset_flowing();
+    first_drop = current_job + 1;
+    abort_open = 1'b1;
+  endfunction
+
   // Called at the end of the soft reset with the headers accepted so far:
   // every job from first_drop on is dropped without output.
   function automatic void soft_reset_end(input int unsigned accepted);
@@ -272,6 +286,13 @@ module dzg_polar_scoreboard (
       return;
     end
     want = next_beat();
+    if (abort_open) begin
+      if ({last, user, data} === {1'b1, 1'b1, aborted_beat(current_job).data}) begin
+        want     = aborted_beat(current_job);
+        abort_at = beat_in_job;
+      end
+      if (last) abort_open = 1'b0;
+    end
     if ((data !== want.data) || (user !== want.user) || (last !== want.last)) begin
       mismatches++;
       if (mismatches <= MISMATCH_PRINTS) begin

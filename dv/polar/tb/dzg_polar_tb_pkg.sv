@@ -76,5 +76,6 @@ package dzg_polar_tb_pkg;
   localparam int HELD_STATUS_ONLY    = 3;
   localparam int HELD_FIRST_PAYLOAD  = 4;
   localparam int HELD_LAST_STATUS    = 5;
+  localparam int HELD_FLOWING        = 6;
 
 endpackage

@@ -242,12 +242,15 @@ module tb;
   int unsigned load_group      = 0;
   int unsigned soft_hold       = 40;
   int unsigned hard_low        = 6;
+  int unsigned release_delay   = 0;
 
   int unsigned register_checks = 0;
   int unsigned input_jobs      = 0;
   int unsigned job_a[$];
   int unsigned job_n[$];
   longint      header_cycles[int unsigned];
+  longint      tlast_cycles[int unsigned];
+  longint      first_valid_cycles[int unsigned];
   bit          test_over       = 1'b0;
   bit          in_soft_reset   = 1'b0;
   int unsigned hard_resets     = 0;
@@ -285,6 +288,7 @@ module tb;
     void'($value$plusargs("RESET=%s", reset_plan));
     void'($value$plusargs("SOFT_HOLD=%d", soft_hold));
     void'($value$plusargs("RESET_LOW=%d", hard_low));
+    void'($value$plusargs("RELEASE_DELAY=%d", release_delay));
     regs_required = $test$plusargs("REGS");
     if (gap_percent > 99) gap_percent = 99;
     if (ready_percent < 1) ready_percent = 1;
@@ -477,7 +481,9 @@ module tb;
   // the phase the reset must fall in: d decoding, i input, o output. The
   // kinds soft_status, soft_payload and soft_last first hold the output
   // until a status-only beat, the first payload beat of a decoded job or its
-  // status beat is valid, then soft reset with that beat not taken.
+  // status beat is valid, then soft reset with that beat not taken. The
+  // kind soft_flow writes the soft reset while a long packet flows, and an
+  // h trigger asks for the input phase.
   function automatic string load_reset_plan();
     string       item;
     string       kind;
@@ -503,11 +509,14 @@ module tb;
         "d":     phases = 1 << PHASE_DECODING;
         "i":     phases = 1 << PHASE_INPUT;
         "o":     phases = 1 << PHASE_OUTPUT;
+        "h":     phases = 1 << PHASE_INPUT;
         default: phases = 0;
       endcase
       if (kind == "hard") begin
         commands.push_back(make_command(trigger, "H", 12'(hard_low), '0, phases, where));
-      end else if ((kind == "soft") || (kind == "soft_status") || (kind == "soft_payload") || (kind == "soft_last")) begin
+      end else if ((kind == "soft") || (kind == "soft_status") || (kind == "soft_payload") || (kind == "soft_last") ||
+                   (kind == "soft_flow")) begin
+        if (kind == "soft_flow") phases |= 1 << HELD_FLOWING;
         if (kind == "soft_status") phases |= 1 << HELD_STATUS_ONLY;
         if (kind == "soft_payload") phases |= 1 << HELD_FIRST_PAYLOAD;
         if (kind == "soft_last") phases |= 1 << HELD_LAST_STATUS;
@@ -619,6 +628,8 @@ module tb;
       "T":     output_stall_until_loaded(int'(command.addr), command.where);
       "E":     u_source.packet_budget = int'(value);
       "O":     axil_overlap(command.where);
+      "K":     u_sink.hold = value[0];
+      "Q":     check_jobs_inside(int'(command.addr), command.where);
       default: dzg_tb_pkg::report_error({command.where, ": unknown operation ", command.op});
     endcase
   endtask
@@ -634,7 +645,9 @@ module tb;
   // trigger also waits for an input packet with four beats or more to go,
   // an o trigger for an output packet with a payload beat sent and three
   // or more to go, and a d trigger counts cycles only while a job is being
-  // decoded.
+  // decoded. An h trigger counts headers and fires while the last one's
+  // packet is open. An a trigger waits for a header after the command
+  // starts and fires N cycles after that job's decode-end bound.
   function automatic longint event_count(input byte kind);
     case (kind)
       "s":     return longint'(u_scoreboard.job_index);
@@ -642,6 +655,8 @@ module tb;
       "o":     return longint'(u_scoreboard.received);
       "c":     return cycle;
       "d":     return decode_cycles;
+      "h":     return longint'(u_source.packets_accepted);
+      "a":     return longint'(u_source.packets_accepted);
       default: return -1;
     endcase
   endfunction
@@ -651,7 +666,9 @@ module tb;
   end
 
   function automatic bit trigger_ready(input byte kind, input longint base, input int unsigned amount);
+    if (kind == "a") return (event_count(kind) > base) && after_decode_bound(amount);
     if (event_count(kind) - base < longint'(amount)) return 1'b0;
+    if (kind == "h") return u_source.in_packet;
     if (kind == "i") return u_source.in_packet && (u_source.beats_to_last() >= 4);
     if (kind == "o") return (u_scoreboard.beat_in_job != 0) && (u_scoreboard.beats_left() >= 3);
     if (kind == "d") return u_scoreboard.decoding(m_axis_tvalid);
@@ -674,6 +691,7 @@ module tb;
       // a d trigger at zero still waits for a job in decoding
       if ((kind == "d") && (amount == 0)) amount = 1;
       while (!test_over && !trigger_ready(kind, base, amount)) @(posedge aclk);
+      if (kind == "a") check_before_output(commands[i].where);
       run_command(commands[i]);
     end
   endtask
@@ -730,6 +748,7 @@ module tb;
       counted = (reset_edges >= INPUT_FIRST_EDGE) && !in_soft_reset;
       if (s_axis_tready && !u_source.in_packet) header_cycles[job] = cycle;
       if (s_axis_tready && s_axis_tlast) begin
+        tlast_cycles[job] = cycle;
         u_scoreboard.input_done(job);
         if (rate_measured(job)) begin
           rates.push_back('{job_n[job], job_a[job], rate_offered + longint'(counted), rate_accepted + 1});
@@ -924,6 +943,10 @@ module tb;
     logic [63:0] held_data;
     bit          held_valid;
     if (in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset already in force"});
+    if (phases[HELD_FLOWING]) begin
+      soft_reset_flowing(where);
+      return;
+    end
     held_kind = -1;
     for (int kind = HELD_STATUS_ONLY; kind <= HELD_LAST_STATUS; kind++) if (phases[kind]) held_kind = kind;
     if (held_kind >= 0) begin
@@ -964,6 +987,7 @@ module tb;
     @(negedge aclk);
     u_scoreboard.soft_reset_end(u_source.packets_accepted);
     force_ports("soft reset", where);
+    u_axil.delay_max = release_delay;
     @(posedge aclk);
     in_soft_reset = 1'b0;
     fork
@@ -972,14 +996,22 @@ module tb;
         u_axil.write(REG_ERR_STATUS, 32'h0, 4'hF, bresp);
       end
       begin
-        bit address_taken;
-        bit data_taken;
+        bit     address_taken;
+        bit     data_taken;
+        longint address_edge;
+        longint data_edge;
         address_taken = 1'b0;
         data_taken    = 1'b0;
         while (!(address_taken && data_taken)) begin
           @(posedge aclk);
+          if (!address_taken && s_axil_awvalid && s_axil_awready) address_edge = cycle;
+          if (!data_taken && s_axil_wvalid && s_axil_wready) data_edge = cycle;
           address_taken |= s_axil_awvalid && s_axil_awready;
           data_taken    |= s_axil_wvalid && s_axil_wready;
+        end
+        u_axil.delay_max = 0;
+        if (release_delay != 0) begin
+          $display("TB soft reset release: address taken at cycle %0d, data at cycle %0d", address_edge, data_edge);
         end
         fork
           u_axil.read(REG_ID, rdata, rresp);
@@ -1039,6 +1071,156 @@ module tb;
     $display("TB output held %0d cycles, %0d cycles after the input %s, %0d jobs out, %0d input beats queued",
              cycle - start, extra_cycles, u_source.idle() ? "was taken" : "stopped", u_scoreboard.job_index,
              u_source.beats.size());
+  endtask
+
+  // ===========================================================================
+  // Resets placed by the decode time and the output flow
+  // ===========================================================================
+
+  // Margins on the construction and decode bounds: the constructor takes a
+  // descriptor a few cycles after its header, and the decode starts in the
+  // cycle after the last of its conditions.
+  localparam int CONSTRUCT_START = 4;
+  localparam int DECODE_SLACK    = 4;
+  localparam int FLOW_WINDOW     = 4;
+  localparam int FLOW_BEATS_MIN  = 16;
+
+  bit bound_used;
+
+  always @(posedge aclk) begin
+    if (aresetn && m_axis_tvalid && (u_scoreboard.beat_in_job == 0) && u_scoreboard.pending(u_scoreboard.current_job) &&
+        !first_valid_cycles.exists(u_scoreboard.current_job)) begin
+      first_valid_cycles[u_scoreboard.current_job] = cycle;
+    end
+  end
+
+  // Latest cycle in which the decode of a job can end when the block holds
+  // no other job under construction or decode: construction within N / 4 +
+  // 16 cycles of its header, then the model's decode time.
+  function automatic longint decode_end_bound(input int unsigned job);
+    longint built;
+    built = header_cycles[job] + CONSTRUCT_START + longint'(job_n[job] / 4 + 16);
+    if (tlast_cycles[job] + 1 > built) built = tlast_cycles[job] + 1;
+    return built + 1 + longint'(u_scoreboard.jobs[job].decode_cycles) + DECODE_SLACK;
+  endfunction
+
+  function automatic bit after_decode_bound(input int unsigned amount);
+    int unsigned job;
+    if (u_source.packets_accepted == 0) return 1'b0;
+    job = u_source.packets_accepted - 1;
+    if (!tlast_cycles.exists(job) || !header_cycles.exists(job)) return 1'b0;
+    return cycle >= decode_end_bound(job) + longint'(amount);
+  endfunction
+
+  // The job must still be inside the block, with no beat shown yet.
+  function automatic void check_before_output(input string where);
+    int unsigned job;
+    job        = u_source.packets_accepted - 1;
+    bound_used = 1'b1;
+    $display("TB cycle %0d: job %0d decode ends by cycle %0d (header %0d, last beat %0d, model decode %0d cycles)",
+             cycle, job, decode_end_bound(job), header_cycles[job], tlast_cycles[job],
+             u_scoreboard.jobs[job].decode_cycles);
+    if (!u_scoreboard.pending(job) || first_valid_cycles.exists(job)) begin
+      dzg_tb_pkg::report_error($sformatf("%s: job %0d left its first beat before cycle %0d, so the reset misses its traceback",
+                                         where, job, cycle));
+    end
+  endfunction
+
+  // For the jobs that left undisturbed, the cycles from the decode bound to
+  // the first beat show how much of the traceback a trigger can reach.
+  function automatic void report_decode_bounds();
+    if (!bound_used) return;
+    foreach (first_valid_cycles[job]) begin
+      if (!job_good(job) || !header_cycles.exists(job) || !tlast_cycles.exists(job)) continue;
+      $display("TB job %0d: first beat %0d cycles after its decode bound, K %0d", job,
+               first_valid_cycles[job] - decode_end_bound(job), u_scoreboard.jobs[job].a +
+               ((u_scoreboard.jobs[job].a <= 19) ? 6 : 11));
+    end
+  endfunction
+
+  function automatic void check_jobs_inside(input int unsigned minimum, input string where);
+    int unsigned held;
+    held = 0;
+    for (int unsigned job = 0; job < u_source.packets_accepted; job++) held += u_scoreboard.pending(job);
+    register_checks++;
+    $display("TB cycle %0d: %0d jobs inside the block, %0d headers accepted", cycle, held, u_source.packets_accepted);
+    if (held < minimum) begin
+      dzg_tb_pkg::report_error($sformatf("%s: %0d jobs inside the block at cycle %0d, expected %0d or more", where,
+                                         held, cycle, minimum));
+    end
+  endfunction
+
+  // Step the output beat by beat to a packet with FLOW_BEATS_MIN beats or
+  // more to go, then let it flow and write the soft reset at once. Payload
+  // beats may go on until the reset takes effect, which is at most three
+  // cycles after the response, and the packet must then be closed by its
+  // aborted status beat with no payload beat after it.
+  task automatic soft_reset_flowing(input string where);
+    logic [1:0]  resp;
+    longint      start;
+    longint      response_edge;
+    int unsigned job;
+    int unsigned late_beats;
+    int unsigned window_beats;
+    int unsigned saved_delay;
+    u_sink.ready_percent = 100;
+    u_sink.hold          = 1'b1;
+    @(posedge aclk);
+    @(negedge aclk);
+    start = cycle;
+    while (!test_over && (cycle - start < STALL_LIMIT)) begin
+      if (m_axis_tvalid && !m_axis_tlast && (u_scoreboard.beats_left() >= FLOW_BEATS_MIN)) break;
+      if (m_axis_tvalid) begin
+        u_sink.hold = 1'b0;
+        @(negedge aclk);
+        u_sink.hold = 1'b1;
+      end
+      @(negedge aclk);
+    end
+    if (!(m_axis_tvalid && !m_axis_tlast && (u_scoreboard.beats_left() >= FLOW_BEATS_MIN))) begin
+      dzg_tb_pkg::report_error($sformatf("%s: no packet with %0d beats to go held within %0d cycles", where,
+                                         FLOW_BEATS_MIN, STALL_LIMIT));
+      return;
+    end
+    job = u_scoreboard.current_job;
+    check_phase("soft reset", '0, where);
+    u_scoreboard.soft_reset_flowing();
+    saved_delay      = u_axil.delay_max;
+    u_axil.delay_max = 0;
+    u_sink.hold      = 1'b0;
+    u_axil.write(REG_CTRL, 32'h1, 4'hF, resp);
+    response_edge    = cycle;
+    $display("TB soft reset in flow: %0d payload beats of job %0d taken by the write response", u_scoreboard.beat_in_job,
+             job);
+    u_axil.delay_max = saved_delay;
+    register_checks++;
+    if (resp !== RESP_OKAY) dzg_tb_pkg::report_error($sformatf("%s: soft reset write answered %0d", where, resp));
+
+    // payload beats taken after the window, and the close of the packet
+    late_beats   = 0;
+    window_beats = 0;
+    start        = cycle;
+    while (!test_over && u_scoreboard.pending(job) && (cycle - start < 1000)) begin
+      @(posedge aclk);
+      if (m_axis_tvalid && m_axis_tready && !m_axis_tlast) begin
+        if (cycle - response_edge > FLOW_WINDOW) late_beats++;
+        else window_beats++;
+      end
+    end
+    soft_resets++;
+    $display("TB soft reset in flow: write response at cycle %0d, %0d payload beats of job %0d taken in the next %0d cycles, packet closed at cycle %0d",
+             response_edge, window_beats, job, FLOW_WINDOW, cycle);
+    if (u_scoreboard.pending(job)) begin
+      dzg_tb_pkg::report_error($sformatf("%s: job %0d not closed within 1000 cycles of the soft reset", where, job));
+    end
+    if (late_beats != 0) begin
+      dzg_tb_pkg::report_error($sformatf("%s: %0d payload beats of job %0d taken more than %0d cycles after the soft reset response",
+                                         where, late_beats, job, FLOW_WINDOW));
+    end
+    @(negedge aclk);
+    in_soft_reset = 1'b1;
+    check_read(REG_STATUS, 32'(1 << STATUS_IN_RESET), 32'(1 << STATUS_IN_RESET), RESP_OKAY, 1'b0, where);
+    check_read(REG_CTRL, 32'h1, '1, RESP_OKAY, 1'b0, where);
   endtask
 
   // ===========================================================================
@@ -1462,6 +1644,7 @@ module tb;
 
     // model decode time beside the measured status interval of each job
     report_jobs();
+    report_decode_bounds();
 
     if (latency_limit != 0) begin
       longint worst;
