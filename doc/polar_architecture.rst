@@ -253,3 +253,52 @@ Traceback buffers           3 x 1,024 x 32                   Single-port macros
                                                              each)
 Payload halves              2 x 1,024                        Flops
 ==========================  ===============================  ==================
+
+5. Accuracy study
+=================
+
+The accuracy study (``make polar-accuracy``) decodes BPSK over AWGN at list
+size 8 with the fixed-point model and two floating-point decoders: one of the
+same algorithm (min-sum f, hardware path metric, rate-0 skipping and the same
+tie rule) and an exact CA-SCL decoder (exact f and path metric, leaf by leaf).
+Every decoder decodes the same noisy blocks, the SNR (Es/N0 per sent bit)
+steps by 0.05 dB, and the 10% block error point is interpolated linearly in
+the logarithm of the block error rate. The two long points use 400 blocks per
+SNR and the two short points 1,000.
+
+The widths were chosen smallest first by a sweep of channel width, stage
+width and input scale (``accuracy.py --sweep``, 0.1 dB steps). The following
+table gives the worst loss to the floating-point decoder of the same
+algorithm over the four points, in dB, where "none" means that a curve did
+not cross 10% on the grid.
+
+==============  =======  =======  =======  =======  =======
+CH_W / LLR_W    Scale 2  Scale 3  Scale 4  Scale 6  Scale 8
+==============  =======  =======  =======  =======  =======
+5 / 6           0.26     0.24     none     none     none
+5 / 7           0.26     0.05     0.13     none     none
+6 / 7           0.26     0.05     0.02     0.14     none
+5 / 8           0.26     0.05     0.13     0.41     none
+6 / 8           0.26     0.05     0.02     0.03     0.10
+7 / 8           0.26     0.05     0.02     0.01     0.02
+==============  =======  =======  =======  =======  =======
+
+Scale 2 is too coarse for the short code at A = 16, E = 240, and large scales
+saturate the long codes. The smallest pair within 0.1 dB is CH_W = 5 and
+LLR_W = 7 at scale 3, which the interface specification fixes. The following
+table gives its 10% points at 0.05 dB steps, in dB of Es/N0, against the
+targets of 0.1 dB to the decoder of the same algorithm and 0.2 dB to the exact
+decoder at the two long points.
+
+==================  ===========  =========  ==========  ==============  ===========
+Point               Fixed point  Min-sum    Exact       Loss, min-sum   Loss, exact
+==================  ===========  =========  ==========  ==============  ===========
+A = 501, E = 1,024  -1.81        -1.83      -1.85       0.02            0.04
+A = 200, E = 400    -1.30        -1.32      -1.34       0.02            0.04
+A = 40, E = 200     -5.56        -5.57      -5.58       0.01            0.02
+A = 16, E = 240     -10.75       -10.77     -10.78      0.02            0.03
+==================  ===========  =========  ==========  ==============  ===========
+
+A 10% figure of one run is good to a few hundredths of a dB at these block
+counts. Forty blocks of the study, ten per point near each point's 10% figure,
+are decoded by the RTL bit for bit in the top-level test ``accuracy40``.
