@@ -38,12 +38,14 @@ PR3   Medium    A normalized metric made the status metric   Absolute metrics of
                 CRC at list size 8.
 PR4   Medium    Construction from the single 1,024-entry     A generated reliability table per code       ``construct_*`` unit tests
                 sequence could not meet N/4 + 16 cycles,     length, two streaming passes, headers        (cycles at every N);
-                and the alternation of A = 501 list 8 with   taken ahead of a free bank, three map and    ``alternate_throughput``
+                and the alternation of A = 501 list 8 with   taken ahead of a free bank, three map and    ``tput_alt``            
                 A = 12 E = 32 list 1 idled decode on         three traceback buffers in job order.
                 construction and on traceback halves.
-PR5   Medium    Soft-reset framing stated per packet         A per-beat rule: a valid beat stays valid    ``soft_reset_hold``;
-                dropped a held status-only beat, sent a      and unchanged until taken, and one aborted   output hold assertion in
-                second status for a job whose status beat    status beat follows only a payload beat      the top checker
+PR5   Medium    Soft-reset framing stated per packet         A per-beat rule: a valid beat stays valid    ``soft_held_status``,
+                dropped a held status-only beat, sent a      and unchanged until taken, and one aborted   ``soft_held_payload``,
+                second status for a job whose status beat    status beat follows only a payload beat      ``soft_held_last``; output
+                                                                                                          hold assertion in the top
+                                                                                                          checker
                 was held, and left a held first payload      (interface specification, section 8.4).
                 beat undefined.
 PR6   Medium    A length-error job kept its channel bank     A length-error job frees its bank and map    ``two_early_tlasts``;
@@ -75,3 +77,37 @@ of partial sums and path registers at a fork, the rate-0 penalty against
 leaf-by-leaf decoding, the traceback row layout, the derived code parameters at
 every legal header, the absence of deadlock with the output stalled, and the
 cycle budgets.
+
+2. Review of the microarchitecture
+==================================
+
+The per-cycle pipeline of the decoder core, the decode-time rule, the job flow
+and the arithmetic contract (architecture, sections 2 and 3, and the interface
+specification, section 4) were reviewed before integration by a reviewer with
+no part in them, who replayed the pipeline cycle by cycle over 5,080 (A, E)
+pairs and read the RTL behind each claim. The following table lists the
+findings.
+
+====  ========  ===========================================  ===========================================  ===========================
+#     Severity  Failing case                                 Fix                                          Covered by
+====  ========  ===========================================  ===========================================  ===========================
+R1    Low       With the output stalled, a dozen             The specification states that every job     ``status_backlog``
+                header-error jobs ahead of a good job fill   holds an entry of the output job queue,
+                the output job queue, so the good job does   status-only jobs included, and that
+                not start its decode although every          decoding waits when eleven status-only
+                traceback buffer and payload half is free,   jobs fill it (interface specification,
+                against the stall rule then stated.          section 8.2).
+R2    Low       The specification referred to an input       The factor 3 is stated in the interface      ``accuracy40``,
+                scaling factor that no document gave, so     specification, section 4.2, and the study    ``make polar-accuracy``
+                the accuracy inputs could not be rebuilt     is in the architecture, section 5.
+                from the specification alone.
+====  ========  ===========================================  ===========================================  ===========================
+
+The reviewer found the rest sound: no operation reads a partial sum, a PC
+register or a metric before its update lands (the tightest case is a rate-0
+node at stage 1 whose penalty lands in the issue cycle of the information
+leaf that follows its sibling, at leaves 370, 422 and 654 of A = 501,
+E = 1,024), the decode time equals the cost table whatever operation ends a
+job, the job flow frees every buffer once and in order, and the arithmetic,
+slot assignment, PC and CRC registers and choice match the specification.
+
