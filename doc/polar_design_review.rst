@@ -91,7 +91,7 @@ findings.
 ====  ========  ===========================================  ===========================================  ===========================
 #     Severity  Failing case                                 Fix                                          Covered by
 ====  ========  ===========================================  ===========================================  ===========================
-R1    Low       With the output stalled, a dozen             The specification states that every job     ``status_backlog``
+R1    Low       With the output stalled, a dozen             The specification states that every job      ``status_backlog``
                 header-error jobs ahead of a good job fill   holds an entry of the output job queue,
                 the output job queue, so the good job does   status-only jobs included, and that
                 not start its decode although every          decoding waits when eleven status-only
