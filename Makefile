@@ -276,7 +276,7 @@ POLAR_KNOWN      := dv/tests/polar_known_issues.txt
 POLAR_RUN_ARGS    = --known $(POLAR_KNOWN) --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' $(ONLY_ARGS)
 
 .PHONY: polar-ci polar-lint polar-test polar-table polar-test-model polar-test-units \
-        polar-test-top polar-elab polar-accuracy polar-accuracy-quick
+        polar-test-top polar-elab polar-mutants polar-accuracy polar-accuracy-quick
 
 polar-ci: polar-lint polar-test polar-elab
 
@@ -306,6 +306,10 @@ polar-test-top:
 polar-elab:
 	$(call ELAB_RUN,-f $(POLAR_RTL_F),dzg_polar)
 	$(call ELAB_RUN,-f $(POLAR_RTL_L4_F),dzg_polar)
+
+polar-mutants:
+	$(PYTHON) dv/mutants/run.py --block polar --sim '$(SIM_TEMPLATE)' --top-files $(POLAR_TOP_FILES) \
+	  --build $(BUILD)/polar-mutants --jobs $(JOBS) $(MUTANT_ARGS)
 
 polar-accuracy:
 	$(PYTHON) dv/polar/model/accuracy.py

@@ -64,6 +64,30 @@ BLOCKS = {
             (r'dzg_ldpc_regs',            'regs',     [],                 'regs_access'),
         ],
     },
+    'polar': {
+        'files':    'rtl/dzg_polar_files.f',
+        'top':      'dzg_polar',
+        'defines':  ('+define+DZG_POLAR_LMAX=8', '+define+DZG_POLAR_LMAX=4'),
+        'table':    'dv/mutants/polar_mutants.csv',
+        'extra':    'dv/mutants/polar_extra_tests.csv',
+        'lists':    (('unit', 'dv/tests/polar_units.txt'), ('top', 'dv/tests/polar_tests.txt')),
+        'recipes':  'dv/tests/polar_recipes.py',
+        # the top-level tests read L_MAX where the turbo decoder's read NW
+        'runner':   ('--nw', '8'),
+        # the generated table carries no mutant, and the shared leaves carry
+        # the other tables' mutants
+        'excluded': ('dzg_polar_pkg.sv', 'dzg_polar.sv', 'dzg_polar_table.sv',
+                     'dzg_ram_sp.sv', 'dzg_reset_sync.sv'),
+        'tests_of': [
+            (r'dzg_polar_ingress.*|dzg_polar_chmem', 'ingress', ['ingress_all_s1'], 'code_edges'),
+            (r'dzg_polar_construct.*',  'construct', ['construct_n10_s1'], 'rate_modes'),
+            (r'dzg_polar_sched',        'sched',     ['sched_mixed_s1'],   'rate_modes'),
+            (r'dzg_polar_pe.*',         'pe',        [],                   'a501_e1024_l8'),
+            (r'dzg_polar_list.*|dzg_polar_psum', 'list', ['list_l8_mixed'], 'lists'),
+            (r'dzg_polar_egress.*|dzg_polar_tb_ram|dzg_beat_packer', 'egress', ['egress_s1'], 'held_results'),
+            (r'dzg_polar_regs|dzg_axil_slave', 'regs', ['regs_s1'], 'regs_access'),
+        ],
+    },
 }
 
 
