@@ -296,9 +296,10 @@ Point               Fixed point  Min-sum    Exact       Loss, min-sum   Loss, ex
 A = 501, E = 1,024  -1.81        -1.83      -1.85       0.02            0.04
 A = 200, E = 400    -1.30        -1.32      -1.34       0.02            0.04
 A = 40, E = 200     -5.56        -5.57      -5.58       0.01            0.02
-A = 16, E = 240     -10.75       -10.77     -10.78      0.02            0.03
+A = 16, E = 240     -10.75       -10.78     -10.78      0.02            0.03
 ==================  ===========  =========  ==========  ==============  ===========
 
-A 10% figure of one run is good to a few hundredths of a dB at these block
+The losses are computed before the figures are rounded to the hundredth of a
+dB. A 10% figure of one run is good to a few hundredths of a dB at these block
 counts. Forty blocks of the study, ten per point near each point's 10% figure,
 are decoded by the RTL bit for bit in the top-level test ``accuracy40``.
