@@ -1,0 +1,206 @@
+===========================================
+Dziggetai-TDEC polar decoder verification
+===========================================
+
+The polar decoder is verified against one transaction-level reference model,
+written in NumPy from the interface specification by engineers who did not
+read the RTL. A job goes in, and the model returns the payload bits of the
+chosen path, the CRC verdict, the absolute path metric, the rank, the error
+code, the output beats and the decode time of the cost table. The model, the
+NR UCI encoder and the AWGN channel generate every test input at test time
+from fixed seeds. Where the model and the RTL disagree, the specification
+decides which one is fixed.
+
+1. Reference model
+==================
+
+The following table lists the model files in ``dv/polar/model``.
+
+=======================  ==========================================================
+File                     Content
+=======================  ==========================================================
+``nr_polar.py``          Tables from the project's data file with their checks,
+                         derived code parameters, sub-block interleaver,
+                         construction, CRC6 and CRC11, PC-bit encoding, polar
+                         transform, rate matching and the matching dematcher
+``polar_model.py``       Header rules, input and output beats, the bit-exact
+                         list decoder of the specification with its decode time,
+                         and the transaction model of a stream of jobs
+``polar_float.py``       Floating-point decoders: the same algorithm without
+                         quantization, and an exact CA-SCL decoder
+``polar_vectors.py``     Jobs and their input and expected output beats, written
+                         as the files the testbench reads
+``accuracy.py``          Accuracy study and width sweep (``make polar-accuracy``),
+                         and the blocks of ``accuracy40``
+``test_polar_model.py``  Self-checks, run by ``make polar-test-model``
+=======================  ==========================================================
+
+Tables 5.3.1.2-1 and 5.4.1.1-1 of 3GPP TS 38.212 are typed into
+``dv/tests/fixtures/nr_polar_tables.txt``, and the check fails unless the
+sequence is a permutation of 0 to 1,023 and the pattern of 0 to 31. The
+self-checks compare the construction with a straightforward implementation of
+the standard's rules on a sweep of (A, E) pairs that crosses every rule's
+boundary (CRC6 to CRC11, n_PC^wm, 16K = 7E, E = 3N/4, E = N and N - 1,
+N = 32 and 1,024, E = 8,192), decode every swept pair noise-free at list sizes
+1, 2, 4 and 8, compare the decoder with a scalar list decoder written
+separately on noisy, tied and saturating inputs, count the decode time of the
+two throughput points by hand, and check every header error. The table
+generator of the RTL runs with ``--check`` (``make polar-table``), which fails
+when the committed table differs from what the data file gives.
+
+2. Testbenches
+==============
+
+All testbenches are module-based SystemVerilog with tasks and bus-functional
+models, and print one verdict line. ``dv/run_tests.py`` runs the lists
+``dv/tests/polar_units.txt`` and ``dv/tests/polar_tests.txt``. A test listed
+in ``dv/tests/polar_known_issues.txt`` fails on a known design fault, is
+reported on every run and does not fail the run. The list is empty.
+
+2.1 Unit testbenches
+--------------------
+
+The following table lists the unit testbenches. Each takes its expected
+values from a reference written from the specification, never from the
+design, and runs at several build sizes.
+
+=========  ==================================  ===============================================
+Unit       Testbench                           Expected values
+=========  ==================================  ===============================================
+pe         ``dv/polar/pe/tb_dzg_polar_pe.sv``  ``pe_ref.py``: every slot with a private copy
+                                               of every stage, forks copying all of them, on
+                                               walks of random trees with rate-0 nodes at
+                                               every stage, killed parents and reused slots
+list       ``dv/polar/list``                   ``list_ref.py``: list rules of the
+                                               specification, ties, every list size, PC and
+                                               rate-0 rotations, metrics near the maximum;
+                                               every psum update, fork, traceback row, beta
+                                               and result record
+construct  ``dv/polar/construct``              ``gen_construct_vectors.py``: construction from
+                                               the standard's rules on a boundary sweep, every
+                                               leaf type and rate-0 flag, construction cycles
+                                               at every N
+sched      ``dv/polar/sched``                  ``sched_ref.py``: the walk of every issued row,
+                                               decode time, token order, buffer frees
+ingress    ``dv/polar/ingress``                ``ingress_ref.py``: header checks and derived
+                                               parameters on a boundary sweep, forcing of
+                                               unsent positions, bank contents through chmem
+egress     ``dv/polar/egress``                 Traceback in the testbench, payload and status
+                                               beats, soft resets with held beats
+regs       ``dv/polar/regs``                   Register map, counters, W1C, clear and read
+                                               overlap in the testbench
+=========  ==================================  ===============================================
+
+2.2 Top-level tests
+-------------------
+
+The top-level testbench ``dv/polar/tb/tb_dzg_polar.sv`` reuses the shared
+stream source with random gaps, sink with random backpressure, AXI4-Lite
+master and port checkers. Its scoreboard compares every output beat with the
+model, a cycle watchdog fails a hung run, and the register counters and error
+status are checked at the end against the jobs' outcomes. Every test starts
+from a random initial state of the design. The following table lists the
+tests.
+
+=========================  =======================================================
+Test                       Purpose
+=========================  =======================================================
+``a501_e1024_l8``          A = 501, E = 1,024 (N = 1,024, CRC11), list 8, noisy
+``a19_e64_l8``             A = 19, E = 64 (N = 64, CRC6, three PC bits), list 8
+``pc_noise_free``          A = 12 E = 32, A = 19 E = 64 and A = 16 E = 240 at
+                           every list size, noise-free
+``rate_modes``             Repetition, puncturing on both sides of E = 3N/4,
+                           shortening
+``code_edges``             A = 12, 19, 20 and 1,012, N = 32 and 1,024, 16K = 7E,
+                           E = N and N - 1, E = 8,192
+``pc_wm``                  n_PC^wm of 0 and 1
+``lists``                  Every list size
+``all_zero``               All LLRs zero, every candidate tied
+``max_llr``                Largest magnitudes on every position
+``noise_only``             Noise without a codeword, status metric checked
+``crc_rank``               A CRC passing only at rank above 0, and none passing
+``held_results``           Jobs with different results held behind a stalled
+                           output
+``alt_stall``              A = 501 list 8 and A = 12 E = 32 list 1 alternating,
+                           output held until the input is refused
+``tput_a501``              Cycles per block, A = 501 E = 1,024 list 8, output
+                           ready 50% (``tput_a501_ready100``: 100%)
+``tput_a19``               The same at A = 19, E = 64 (``tput_a19_ready100``)
+``tput_alt``               Cycles per pair of the alternation, output ready 50%
+``latency``                One A = 501 job alone, header to status
+``input_rate``             Beats taken per cycle with a bank free, every N
+``bad_headers``            Every header error, both length errors, two early
+                           tlasts in a row
+``regs_access``            Register access types, SLVERR, W1C, clear_counters
+``axil_overlap``           Overlapping register writes and reads
+``hard_reset``             Block reset in decode, an input packet and an output
+                           packet, with accesses at the first allowed edge
+``soft_reset_input``       Soft reset inside an input packet
+``soft_reset_output``      Soft reset inside an output packet
+``soft_reset_decode``      Soft reset while decoding
+``soft_held_status``       Soft reset with a status-only beat held valid
+``soft_held_payload``      Soft reset with a first payload beat held valid
+``soft_held_last``         Soft reset with the last status beat held valid
+``soft_open_packet``       Soft reset in an open packet with no beat held
+``status_backlog``         More than eleven status-only jobs behind a stalled
+                           output, then good jobs
+``reset_first_edges``      Both resets under traffic with accesses from the
+                           first cycle
+``reset_mid_construct``    Both resets during a construction
+``reset_mid_traceback``    Both resets during a traceback
+``a1012_e8192``            A = 1,012 and A = 12 at E = 8,192
+``list_sizes_mixed_1`` to  Random mixes of every list size, mode and N on three
+``_3``                     seeds
+``two_early_tlasts``       Early tlasts in a row, one on a header, and long jobs,
+                           each followed by good jobs
+``mixed``                  Random mix of sizes, modes and list sizes
+``mixed_out_stall``        The mix with the output mostly stalled
+``mixed_in_starve``        The mix with the input mostly idle
+``accuracy40``             Ten blocks of each accuracy point near its 10% figure
+=========================  =======================================================
+
+The cycles per block of a throughput test are the intervals between status
+beats after two warm-up jobs. The input rate of a job is the number of its
+beats taken divided by the number of cycles in which one of its beats was
+offered while a bank was free.
+
+3. Assertions
+=============
+
+Every unit has a checker bound to it in ``dv/polar/checkers``, compiled into
+every top-level test. The following table lists what they check.
+
+=========  ====================================================================
+Checker    Properties
+=========  ====================================================================
+top        Output valid and data held while stalled, tlast with tuser, ports
+           quiet in reset, ready low before the first allowed edges
+ingress    Header take only with a free entry, one load report per good job,
+           no write to a bank not freed, every beat written once, no needless
+           stall
+chmem      Every read lane equals the value last written there
+construct  Descriptors in order, map written only while owned, allocation of a
+           free map only, construction within N/4 + 16 cycles
+sched      Every leaf visited or skipped once in increasing order, K
+           information and n_PC PC leaves per job, two idle cycles after an
+           information leaf, job end, frees in job order, tokens in order,
+           decode time equal to the cost table
+pe         Stage pointer names its own copy after a stage operation, pointers
+           one-hot, fork copies, no fork in an operation cycle, fields in range
+psum       Fields in range, one stage written per update, copy equality
+list       Active slots min(2^i, L_job), survivors distinct and a prefix of
+           active parents, no commit in an operation cycle, one result per job,
+           metrics within N_MAX x LLR_MAX, traceback rows in order
+egress     Statuses in token order, no traceback buffer read before its record
+           or while written, each buffer freed once, output hold
+regs       AXI4-Lite channel rules and register behaviour
+=========  ====================================================================
+
+4. Mutants
+==========
+
+``dv/mutants/polar_mutants.csv`` holds 30 deliberate test bugs, 15 in control
+logic and 15 in the datapath, drawn once by
+``python3 dv/mutants/draw.py --block polar`` across the units and committed
+before any run. ``make polar-mutants`` applies each to a copy of the RTL and
+runs the test named in its row. The table records each outcome.
