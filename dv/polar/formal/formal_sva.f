@@ -1,0 +1,19 @@
++define+DZG_POLAR_NMAX_LOG=5
++define+DZG_POLAR_LMAX=4
++define+DZG_POLAR_P=4
+rtl/dzg_polar_pkg.sv
+dv/macros/fakeram7_64x25.sv
+rtl/dzg_ram_sp.sv
+rtl/dzg_polar_tb_ram.sv
+rtl/dzg_beat_packer.sv
+rtl/dzg_polar_pe_ptr.sv
+rtl/dzg_polar_sched.sv
+rtl/dzg_polar_egress_trace.sv
+rtl/dzg_polar_egress_tbufs.sv
+rtl/dzg_polar_egress_send.sv
+rtl/dzg_polar_egress.sv
+dv/polar/formal/dzg_beat_packer_formal.sv
+dv/polar/formal/dzg_polar_ptr_formal.sv
+dv/polar/formal/dzg_polar_walk_formal.sv
+dv/polar/formal/dzg_polar_order_formal.sv
+dv/polar/formal/tb_polar_formal_sva.sv

@@ -1,0 +1,49 @@
+# =============================================================================
+# order.sby : job order proofs around sched and egress
+# =============================================================================
+
+# sched and egress at N_MAX = 32, L_MAX = 2, P = 4, without soft reset. Each
+# job's tag is its sequence number. Headers, load reports, map answers and
+# output ready are free. The abstract list writes one traceback row per
+# information leaf and the result record two cycles after the job end, with
+# the job's sequence number as metric, rank and CRC flag. The traceback
+# buffers and payload halves are cut points, because no check reads their
+# data.
+#
+# prove: status beats in take order with their tags, error codes and list
+# sizes, one payload beat per decoded job, output hold and tlast, at most
+# twelve jobs in flight, with the job chain and load helpers, by 1-induction
+# (about 10 s). The record fields and the traceback buffer ownership checks
+# are left out, because their induction needs buffer helpers that are not
+# written. Simulation runs them.
+
+[tasks]
+prove
+
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DDZG_POLAR_NMAX_LOG=5 -DDZG_POLAR_LMAX=2 -DDZG_POLAR_P=4 -DFORMAL --top dzg_polar_order_formal -F order_files.f
+prep -top dzg_polar_order_formal
+flatten
+cutpoint t:$mem_v2 n:*half_q n:*u_macro.mem %u %i
+chformal -assert -remove c:f_status_record c:f_row_buffer c:f_result_buffer
+
+[files]
+rtl/dzg_polar_pkg.sv
+dv/macros/fakeram7_64x25.sv
+rtl/dzg_ram_sp.sv
+rtl/dzg_polar_tb_ram.sv
+rtl/dzg_beat_packer.sv
+rtl/dzg_polar_sched.sv
+rtl/dzg_polar_egress_trace.sv
+rtl/dzg_polar_egress_tbufs.sv
+rtl/dzg_polar_egress_send.sv
+rtl/dzg_polar_egress.sv
+dv/polar/formal/dzg_polar_order_formal.sv
+dv/polar/formal/order_files.f

@@ -1,0 +1,263 @@
+// =============================================================================
+// tb_polar_formal_sva.sv : polar formal harness properties under random stimulus
+// =============================================================================
+
+/* verilator lint_off DECLFILENAME */
+module tb;
+  /* verilator lint_on DECLFILENAME */
+  import dzg_polar_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and run length
+  // ===========================================================================
+
+  localparam int CYCLES      = 20000;
+  localparam int MIN_JOBS    = 100;
+  localparam int MIN_DECODED = 40;
+
+  logic clk;
+  logic rst_n;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  function automatic logic chance(input int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Output beat register
+  // ===========================================================================
+
+  logic       pk_in_valid;
+  logic [7:0] pk_in_data;
+  logic       pk_in_last;
+  logic       pk_in_user;
+  logic [7:0] pk_in_close_data;
+  logic       pk_in_flush;
+  logic       pk_tready;
+
+  dzg_beat_packer_formal u_packer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .free_in_valid     (pk_in_valid),
+      .free_in_data      (pk_in_data),
+      .free_in_last      (pk_in_last),
+      .free_in_user      (pk_in_user),
+      .free_in_close_data(pk_in_close_data),
+      .free_in_flush     (pk_in_flush),
+      .free_tready       (pk_tready)
+  );
+
+  // flushes come in bursts of a few cycles, as a soft reset holds them
+  int flush_left;
+
+  always @(negedge clk) begin
+    if (flush_left > 0) flush_left <= flush_left - 1;
+    else if (chance(2)) flush_left <= $urandom_range(1, 6);
+    pk_in_flush      <= flush_left > 0;
+    pk_in_valid      <= chance(60);
+    pk_in_data       <= 8'($urandom);
+    pk_in_last       <= chance(30);
+    pk_in_user       <= chance(50);
+    pk_in_close_data <= 8'($urandom);
+    pk_tready        <= chance(60);
+  end
+
+  // ===========================================================================
+  // Pointer table
+  // ===========================================================================
+
+  logic                          ptr_stage_valid;
+  logic [ STAGE_W-1:0]           ptr_stage;
+  logic                          ptr_fork_valid;
+  logic [   L_MAX-1:0][SLOT_W-1:0] ptr_fork_parent;
+
+  dzg_polar_ptr_formal u_ptr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_stage_valid(ptr_stage_valid),
+      .free_stage      (ptr_stage),
+      .free_fork_valid (ptr_fork_valid),
+      .free_fork_parent(ptr_fork_parent)
+  );
+
+  // a fork never meets a stage operation
+  always @(negedge clk) begin
+    logic fork_now;
+    fork_now = chance(20);
+    ptr_fork_valid  <= fork_now;
+    ptr_stage_valid <= !fork_now && chance(60);
+    ptr_stage       <= STAGE_W'($urandom_range(NMAX_LOG - 1));
+    for (int l = 0; l < L_MAX; l++) ptr_fork_parent[l] <= SLOT_W'($urandom_range(L_MAX - 1));
+  end
+
+  // ===========================================================================
+  // Walk harness
+  // ===========================================================================
+
+  logic                    walk_job_valid;
+  polar_desc_t             walk_job;
+  leaf_type_e [N_MAX-1:0]  walk_map;
+  logic                    walk_load_valid;
+  logic       [ERR_W-1:0]  walk_load_err;
+  logic                    walk_token_ready;
+  logic                    walk_tbuf_free;
+
+  dzg_polar_walk_formal u_walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_job_valid  (walk_job_valid),
+      .free_job        (walk_job),
+      .free_map        (walk_map),
+      .free_load_valid (walk_load_valid),
+      .free_load_err   (walk_load_err),
+      .free_token_ready(walk_token_ready),
+      .free_tbuf_free  (walk_tbuf_free)
+  );
+
+  // ===========================================================================
+  // Order harness
+  // ===========================================================================
+
+  logic                    order_job_valid;
+  polar_desc_t             order_job;
+  leaf_type_e              order_leaf_type;
+  logic                    order_rate0;
+  logic                    order_load_valid;
+  logic       [ERR_W-1:0]  order_load_err;
+  logic       [SLOT_W-1:0] order_result_slot;
+  logic     [TB_ROW_W-1:0] order_row_data;
+  logic                    order_tready;
+
+  dzg_polar_order_formal u_order (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_job_valid  (order_job_valid),
+      .free_job        (order_job),
+      .free_leaf_type  (order_leaf_type),
+      .free_rate0      (order_rate0),
+      .free_load_valid (order_load_valid),
+      .free_load_err   (order_load_err),
+      .free_result_slot(order_result_slot),
+      .free_row_data   (order_row_data),
+      .free_tready     (order_tready)
+  );
+
+  // ===========================================================================
+  // Job draw
+  // ===========================================================================
+
+  logic [ERR_W-1:0] header_errs[4] = '{ERR_A, ERR_E, ERR_LIST, ERR_RESERVED};
+  logic [ERR_W-1:0] load_errs[3] = '{ERR_NONE, ERR_SHORT, ERR_LONG};
+
+  function automatic polar_desc_t draw_job(input logic bank, input logic [MAP_W-1:0] map,
+                                           input int k_min);
+    polar_desc_t job;
+    job          = '0;
+    job.tag      = TAG_W'($urandom);
+    job.err      = chance(20) ? header_errs[$urandom_range(3)] : ERR_NONE;
+    job.n_log    = NLOG_W'(NMAX_LOG);
+    job.pc       = chance(50);
+    job.k        = K_W'($urandom_range(k_min, N_MAX - (job.pc ? N_PC : 0)));
+    job.a        = A_W'($urandom_range(1, int'(job.k)));
+    job.list_log = LLOG_W'($urandom_range($clog2(L_MAX)));
+    job.bank     = bank;
+    job.map      = map;
+    return job;
+  endfunction
+
+  function automatic leaf_type_e [N_MAX-1:0] draw_map(input polar_desc_t job);
+    leaf_type_e [N_MAX-1:0] map;
+    int                     place;
+    int                     left;
+    map = '{default: LEAF_FROZEN};
+    left = int'(job.k) + (job.pc ? N_PC : 0);
+    // information leaves sit mostly at the high positions, as in a real code
+    while (left > 0) begin
+      place = chance(70) ? $urandom_range(N_MAX / 2, N_MAX - 1) : $urandom_range(N_MAX - 1);
+      if (map[place] == LEAF_FROZEN) begin
+        map[place] = (left > int'(job.k)) ? LEAF_PC : LEAF_INFO;
+        left--;
+      end
+    end
+    return map;
+  endfunction
+
+  // ===========================================================================
+  // Walk and order stimulus
+  // ===========================================================================
+
+  logic walk_took;
+  logic order_took;
+
+  always @(posedge clk) begin
+    walk_took  <= u_walk.head_take;
+    order_took <= u_order.head_take;
+  end
+
+  // The bank and map turns have already moved past a take at the last edge,
+  // and a descriptor that waits keeps its own.
+  always @(negedge clk) begin
+    polar_desc_t job;
+    if (!rst_n) begin
+      walk_job_valid  <= 1'b0;
+      order_job_valid <= 1'b0;
+    end else begin
+      if (walk_took || !walk_job_valid) begin
+        job = draw_job(u_walk.bank_next_q, u_walk.map_next_q, 1);
+        walk_job_valid <= chance(40);
+        walk_job       <= job;
+        walk_map       <= draw_map(job);
+      end
+      if (order_took || !order_job_valid) begin
+        order_job_valid <= chance(40);
+        order_job       <= draw_job(u_order.bank_next_q, u_order.map_next_q, 1);
+      end
+    end
+    walk_load_valid   <= (u_walk.banks_held_q < 3'd2) && chance(30);
+    walk_load_err     <= chance(70) ? ERR_NONE : load_errs[$urandom_range(1, 2)];
+    walk_token_ready  <= chance(70);
+    walk_tbuf_free    <= chance(30);
+    order_load_valid  <= (u_order.banks_held_q < 3'd2) && chance(30);
+    order_load_err    <= chance(70) ? ERR_NONE : load_errs[$urandom_range(1, 2)];
+    order_leaf_type   <= leaf_type_e'($urandom_range(2));
+    order_rate0       <= chance(30);
+    order_result_slot <= SLOT_W'($urandom);
+    order_row_data    <= TB_ROW_W'($urandom);
+    order_tready      <= chance(60);
+  end
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    errors = 0;
+    rst_n  = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    repeat (CYCLES) @(posedge clk);
+
+    errors += u_packer.sva_failures + u_ptr.sva_failures + u_walk.sva_failures
+              + u_order.sva_failures;
+    if (u_walk.jobs_ended < MIN_JOBS) begin
+      $error("walk harness: %0d jobs ended, below %0d", u_walk.jobs_ended, MIN_JOBS);
+      errors++;
+    end
+    if ((u_order.statuses < MIN_JOBS) || (u_order.decoded < MIN_DECODED)) begin
+      $error("order harness: %0d status beats, %0d decoded, below %0d and %0d",
+             u_order.statuses, u_order.decoded, MIN_JOBS, MIN_DECODED);
+      errors++;
+    end
+    $display("walk jobs %0d, order status beats %0d (%0d decoded)", u_walk.jobs_ended,
+             u_order.statuses, u_order.decoded);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
