@@ -278,7 +278,7 @@ POLAR_RUN_ARGS    = --known $(POLAR_KNOWN) --jobs $(JOBS) --sim '$(SIM_TEMPLATE)
 .PHONY: polar-ci polar-lint polar-test polar-table polar-test-model polar-test-units \
         polar-test-top polar-elab polar-mutants polar-accuracy polar-accuracy-quick
 
-polar-ci: polar-lint polar-test polar-elab
+polar-ci: polar-lint polar-test polar-elab polar-formal-ci
 
 polar-lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_polar -f $(POLAR_RTL_F) -f $(MACRO_F)
@@ -316,6 +316,32 @@ polar-accuracy:
 
 polar-accuracy-quick:
 	$(PYTHON) dv/polar/model/accuracy.py --quick
+
+# =============================================================================
+# Polar decoder, formal
+# =============================================================================
+
+POLAR_FORMAL_BUILD := $(BUILD)/polar-formal
+POLAR_FORMAL_SVA_F := dv/polar/formal/formal_sva.f
+
+.PHONY: polar-formal polar-formal-ci polar-formal-sva
+
+# every proof and the cover, about four minutes
+polar-formal: polar-formal-ci
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/walk dv/polar/formal/walk.sby cover
+
+# the harness properties in simulation and every induction, under two minutes
+polar-formal-ci: polar-formal-sva
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/packer dv/polar/formal/packer.sby prove pdr
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/ptr dv/polar/formal/ptr.sby l2 l4
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/order dv/polar/formal/order.sby prove
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/walk dv/polar/formal/walk.sby prove
+
+polar-formal-sva: SIM_CACHE = $(POLAR_FORMAL_BUILD)/sim-cache
+polar-formal-sva:
+	mkdir -p $(POLAR_FORMAL_BUILD)
+	$(call SIM_RUN,tb,1,-f $(POLAR_FORMAL_SVA_F)) > $(POLAR_FORMAL_BUILD)/sva_sim.log
+	grep -q '^PASS' $(POLAR_FORMAL_BUILD)/sva_sim.log
 
 clean:
 	rm -rf $(BUILD)
