@@ -871,6 +871,21 @@ COMMANDS.update({
 
 
 # =============================================================================
+# Soft reset at job end
+# =============================================================================
+
+def soft_reset_job_end(draw):
+    """Short noise-free jobs, one after another, for soft resets swept over
+    the last cycles of a decode."""
+    return [job(draw, 12, 32, 1, snr=None) for _ in range(40)]
+
+
+RECIPES.update({
+    "soft_reset_job_end": soft_reset_job_end,
+})
+
+
+# =============================================================================
 # Command line
 # =============================================================================
 
