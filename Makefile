@@ -276,9 +276,9 @@ POLAR_KNOWN      := dv/tests/polar_known_issues.txt
 POLAR_RUN_ARGS    = --known $(POLAR_KNOWN) --jobs $(JOBS) --sim '$(SIM_TEMPLATE)' $(ONLY_ARGS)
 
 .PHONY: polar-ci polar-lint polar-test polar-table polar-test-model polar-test-units \
-        polar-test-top polar-elab polar-mutants polar-accuracy polar-accuracy-quick
+        polar-test-top polar-elab polar-mutants polar-accuracy polar-accuracy-quick polar-coverage
 
-polar-ci: polar-lint polar-test polar-elab polar-formal-ci
+polar-ci: polar-lint polar-test polar-elab polar-formal-ci polar-coverage
 
 polar-lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_polar -f $(POLAR_RTL_F) -f $(MACRO_F)
@@ -310,6 +310,9 @@ polar-elab:
 polar-mutants:
 	$(PYTHON) dv/mutants/run.py --block polar --sim '$(SIM_TEMPLATE)' --top-files $(POLAR_TOP_FILES) \
 	  --build $(BUILD)/polar-mutants --jobs $(JOBS) $(MUTANT_ARGS)
+
+polar-coverage:
+	$(PYTHON) dv/coverage/coverage.py --block polar --build $(BUILD)/polar-coverage --jobs $(JOBS) --top-make-jobs
 
 polar-accuracy:
 	$(PYTHON) dv/polar/model/accuracy.py
