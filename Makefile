@@ -337,7 +337,7 @@ polar-formal: polar-formal-ci
 polar-formal-ci: polar-formal-sva
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/packer dv/polar/formal/packer.sby prove pdr
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/ptr dv/polar/formal/ptr.sby l2 l4
-	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/order dv/polar/formal/order.sby prove
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/order dv/polar/formal/order.sby prove prove_l4
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/walk dv/polar/formal/walk.sby prove
 
 polar-formal-sva: SIM_CACHE = $(POLAR_FORMAL_BUILD)/sim-cache

@@ -247,14 +247,13 @@ module dzg_polar_order_formal
     end
   end
 
-  logic [TBUF_W-1:0] result_tbuf_q;
-  logic [SeqW-1:0]   result_seq_q;
+  // the two stages of a result each keep their own job
+  logic [1:0][TBUF_W-1:0] end_tbuf_q;
+  logic [1:0][SeqW-1:0]   end_seq_q;
 
   always_ff @(posedge clk) begin
-    if (job_end) begin
-      result_tbuf_q <= list_tbuf_q;
-      result_seq_q  <= list_seq_q;
-    end
+    end_tbuf_q <= {end_tbuf_q[0], list_tbuf_q};
+    end_seq_q  <= {end_seq_q[0], list_seq_q};
   end
 
   assign tb_wr_valid = info_q[1] && (32'(row_q) < N_MAX);
@@ -262,11 +261,11 @@ module dzg_polar_order_formal
   assign tb_wr_row   = row_q;
 
   assign result_valid    = end_q[1];
-  assign result_buf      = result_tbuf_q;
+  assign result_buf      = end_tbuf_q[1];
   assign result.slot     = free_result_slot;
-  assign result.crc_pass = ^result_seq_q;
-  assign result.metric   = PM_W'(result_seq_q);
-  assign result.rank     = SLOT_W'(result_seq_q);
+  assign result.crc_pass = ^end_seq_q[1];
+  assign result.metric   = PM_W'(end_seq_q[1]);
+  assign result.rank     = SLOT_W'(end_seq_q[1]);
 
   // ===========================================================================
   // Expected jobs
@@ -365,10 +364,12 @@ module dzg_polar_order_formal
                                   && ({m_axis_tdata, m_axis_tlast, m_axis_tuser} == held_beat_q));
     last_user_ok    = !m_axis_tvalid || (m_axis_tlast == m_axis_tuser);
     flight_ok       = 32'(flight_q) <= Flight;
-    // a buffer takes rows and its record only while egress does not hold it
+    // A buffer takes rows and its record only while egress does not hold it.
+    // The traceback holds a buffer from its start until the free pulse.
     row_buffer_ok    = !tb_wr_valid
                        || (!u_egress.u_tbufs.record_valid_q[tb_wr_buf]
-                           && !((u_egress.u_trace.state_q != 2'd0)
+                           && !(((u_egress.u_trace.state_q == 2'd1) || (u_egress.u_trace.state_q == 2'd2)
+                                 || u_egress.u_trace.free_valid_q)
                                 && (u_egress.u_trace.job_tbuf_q == tb_wr_buf)));
     result_buffer_ok = !result_valid || !u_egress.u_tbufs.record_valid_q[result_buf];
   end
@@ -404,7 +405,8 @@ module dzg_polar_order_formal
     logic ok;
     ok = (job.tag == TAG_W'(seq)) && (job.err == errs[seq]);
     if (job.err == ERR_NONE) begin
-      ok = ok && (job.list_log == lists[seq]) && (job.a != '0) && (32'(job.a) <= N_MAX);
+      ok = ok && (job.list_log == lists[seq]) && (job.a != '0) && (32'(job.a) <= N_MAX)
+           && (job.metric == PM_W'(seq)) && (job.rank == SLOT_W'(seq)) && (job.crc_pass == ^seq);
     end else begin
       ok = ok && (job.err inside {ERR_A, ERR_E, ERR_LIST, ERR_RESERVED, ERR_SHORT, ERR_LONG});
     end
@@ -431,7 +433,7 @@ module dzg_polar_order_formal
 
     // output register
     if (pk_status) begin
-      chain_ok  = chain_ok && status_tag_ok && status_err_ok && status_fields_ok
+      chain_ok  = chain_ok && status_tag_ok && status_err_ok && status_fields_ok && status_record_ok
                   && (payload_seen_q == (out_decoded ? 2'd1 : 2'd0));
       chain_seq = chain_seq + 1'b1;
     end
@@ -520,6 +522,145 @@ module dzg_polar_order_formal
     end
   end
 
+  // ===========================================================================
+  // Traceback buffers, for the induction
+  // ===========================================================================
+
+  // The decoded jobs that hold a traceback buffer, oldest first: the one in
+  // the traceback until its buffer is freed, then those in the egress job
+  // queue and the token register. They hold consecutive buffers.
+  function automatic logic record_of(input polar_result_t record, input logic [SeqW-1:0] seq);
+    return (record.metric == PM_W'(seq)) && (record.rank == SLOT_W'(seq)) && (record.crc_pass == ^seq);
+  endfunction
+
+  function automatic logic [TBUF_W-1:0] tbuf_after(input logic [TBUF_W-1:0] tbuf);
+    return (tbuf == TBUF_W'(TBUFS - 1)) ? '0 : tbuf + 1'b1;
+  endfunction
+
+  logic [3:0][TBUF_W-1:0] hold_tbuf;
+  logic [3:0][SeqW-1:0]   hold_seq;
+  logic [2:0]             hold_count;
+  logic [TBUFS-1:0]       hold_mask;
+  logic [TBUFS-1:0][SeqW-1:0] owner_seq;
+  logic                   trace_hold;
+  logic                   list_active;
+  logic [2:0]             list_index;
+  logic                   tbufs_ok;
+
+  always_comb begin
+    polar_token_t entry;
+    hold_tbuf  = '0;
+    hold_seq   = '0;
+    hold_count = '0;
+    trace_hold = (u_egress.u_trace.state_q == 2'd1) || (u_egress.u_trace.state_q == 2'd2)
+                 || u_egress.u_trace.free_valid_q;
+    if (trace_hold) begin
+      hold_tbuf[0] = u_egress.u_trace.job_tbuf_q;
+      hold_seq[0]  = SeqW'(u_egress.u_trace.job_q.tag);
+      hold_count   = 3'd1;
+    end
+    for (int i = 0; i < JOBQ_DEPTH; i++) begin
+      entry = u_egress.jobq_q[JobPtrW'(u_egress.jobq_rd_ptr_q + JobPtrW'(i))];
+      if ((i < 32'(u_egress.jobq_count_q)) && (entry.err == ERR_NONE)) begin
+        if (hold_count < 3'd4) begin
+          hold_tbuf[hold_count[1:0]] = entry.tbuf;
+          hold_seq[hold_count[1:0]]  = SeqW'(entry.tag);
+        end
+        hold_count = hold_count + 1'b1;
+      end
+    end
+    if (u_sched.token_valid_q && (u_sched.token_q.err == ERR_NONE)) begin
+      if (hold_count < 3'd4) begin
+        hold_tbuf[hold_count[1:0]] = u_sched.token_q.tbuf;
+        hold_seq[hold_count[1:0]]  = SeqW'(u_sched.token_q.tag);
+      end
+      hold_count = hold_count + 1'b1;
+    end
+
+    tbufs_ok  = (32'(hold_count) <= TBUFS);
+    hold_mask = '0;
+    owner_seq = '0;
+    for (int i = 0; i < TBUFS; i++) begin
+      if (i < 32'(hold_count)) begin
+        tbufs_ok = tbufs_ok && (32'(hold_tbuf[i]) < TBUFS);
+        if (i + 1 < 32'(hold_count)) tbufs_ok = tbufs_ok && (hold_tbuf[i+1] == tbuf_after(hold_tbuf[i]));
+        else tbufs_ok = tbufs_ok && (u_sched.tbuf_next_q == tbuf_after(hold_tbuf[i]));
+        hold_mask[hold_tbuf[i]] = 1'b1;
+        owner_seq[hold_tbuf[i]] = hold_seq[i];
+      end
+    end
+    tbufs_ok = tbufs_ok && (hold_mask == u_sched.tbuf_busy_q)
+               && (!trace_hold || (u_egress.u_trace.free_buf_q == u_egress.u_trace.job_tbuf_q)
+                   || !u_egress.u_trace.free_valid_q)
+               && (!u_egress.u_trace.free_valid_q || (u_egress.u_trace.state_q == 2'd3))
+               && (!trace_hold || u_egress.u_tbufs.record_valid_q[u_egress.u_trace.job_tbuf_q])
+               && (!u_egress.u_trace.rd_valid_e1 || (u_egress.u_trace.state_q == 2'd1)
+                   || (u_egress.u_trace.state_q == 2'd2))
+               && ((u_egress.u_trace.state_q != 2'd2)
+                   || (u_egress.u_trace.rd_valid_e1 && (u_egress.u_trace.rd_row_e1 == '0)))
+               && ((u_egress.u_trace.state_q != 2'd1) || !u_egress.u_trace.rd_valid_e1
+                   || (u_egress.u_trace.rd_row_e1 == u_egress.u_trace.row_q + 1'b1))
+               && ((u_egress.u_trace.state_q != 2'd1) || (32'(u_egress.u_trace.row_q) < N_MAX));
+
+    // records and results in flight belong to the job that holds the buffer
+    for (int t = 0; t < TBUFS; t++) begin
+      if (u_egress.u_tbufs.record_valid_q[t]) begin
+        tbufs_ok = tbufs_ok && hold_mask[t] && record_of(u_egress.u_tbufs.record_q[t], owner_seq[t]);
+      end
+    end
+    if (u_egress.u_tbufs.result_valid_e1) begin
+      tbufs_ok = tbufs_ok && (32'(u_egress.u_tbufs.result_buf_e1) < TBUFS)
+                 && hold_mask[u_egress.u_tbufs.result_buf_e1]
+                 && !u_egress.u_tbufs.record_valid_q[u_egress.u_tbufs.result_buf_e1]
+                 && record_of(u_egress.u_tbufs.result_e1, owner_seq[u_egress.u_tbufs.result_buf_e1]);
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (end_q[e]) begin
+        tbufs_ok = tbufs_ok && (32'(end_tbuf_q[e]) < TBUFS) && hold_mask[end_tbuf_q[e]]
+                   && (end_seq_q[e] == owner_seq[end_tbuf_q[e]])
+                   && !u_egress.u_tbufs.record_valid_q[end_tbuf_q[e]]
+                   && !(u_egress.u_tbufs.result_valid_e1 && (u_egress.u_tbufs.result_buf_e1 == end_tbuf_q[e]));
+      end
+    end
+    if (end_q[0] && end_q[1]) tbufs_ok = tbufs_ok && (end_tbuf_q[0] != end_tbuf_q[1]);
+
+    // the job in decode holds the newest buffer and has no result yet
+    list_active = ((u_sched.walk_state_q != 2'd0) && !job_start) || job_end;
+    list_index  = hold_count - 1'b1 - 3'(job_start && job_end);
+    if (list_active) begin
+      tbufs_ok = tbufs_ok && (hold_count > 3'(job_start && job_end))
+                 && (list_tbuf_q == hold_tbuf[list_index[1:0]]) && (list_seq_q == hold_seq[list_index[1:0]])
+                 && !u_egress.u_tbufs.record_valid_q[list_tbuf_q]
+                 && !(u_egress.u_tbufs.result_valid_e1 && (u_egress.u_tbufs.result_buf_e1 == list_tbuf_q))
+                 && !(end_q[0] && (end_tbuf_q[0] == list_tbuf_q)) && !(end_q[1] && (end_tbuf_q[1] == list_tbuf_q));
+    end
+    if (job_start) begin
+      tbufs_ok = tbufs_ok && (hold_count != '0) && (ctx.tbuf == hold_tbuf[hold_count[1:0] - 1'b1])
+                 && (start_seq_q == hold_seq[hold_count[1:0] - 1'b1])
+                 && !u_egress.u_tbufs.record_valid_q[ctx.tbuf]
+                 && !(u_egress.u_tbufs.result_valid_e1 && (u_egress.u_tbufs.result_buf_e1 == ctx.tbuf))
+                 && !(end_q[0] && (end_tbuf_q[0] == ctx.tbuf)) && !(end_q[1] && (end_tbuf_q[1] == ctx.tbuf));
+    end
+    if (start_now) begin
+      tbufs_ok = tbufs_ok && !u_sched.tbuf_busy_q[u_sched.tbuf_next_q];
+    end
+
+    // rows come only from the job in decode
+    tbufs_ok = tbufs_ok && ((u_sched.stall_q == 2'd1) == info_q[0]) && (u_sched.stall_q != 2'd3)
+               && ((u_sched.stall_q == '0) || ((u_sched.walk_state_q == 2'd1) && !job_start))
+               && (!info_q[1] || ((u_sched.walk_state_q == 2'd1) && !job_start && !job_end))
+               && ((u_sched.stall_q == 2'd2)
+                   == (op_valid && (op.kind == OP_LEAF) && (op.ltype == LEAF_INFO)))
+               && (!op_valid || ((u_sched.walk_state_q == 2'd1) && !job_start
+                                 && (op.row <= u_sched.op_row_last_q)
+                                 && (op.last == (op.row == u_sched.op_row_last_q))
+                                 && ((op.kind == OP_LEAF) == (op.stage == '0))
+                                 && ((op.kind != OP_LEAF) || (u_sched.op_row_last_q == '0))))
+               && (!job_end || (u_sched.walk_state_q == 2'd0) || job_start)
+               && (!job_start || (u_sched.walk_state_q == 2'd1))
+               && (!info_q[0] || !info_q[1]);
+  end
+
 `ifdef FORMAL
 
   // ===========================================================================
@@ -556,6 +697,7 @@ module dzg_polar_order_formal
     if (rst_n) begin
       f_inv_chain : assert (chain_ok);
       f_inv_loads : assert (loads_ok);
+      f_inv_tbufs : assert (tbufs_ok);
     end
   end
 
@@ -628,6 +770,9 @@ module dzg_polar_order_formal
   a_inv_loads :
   assert property (@(posedge clk) disable iff (!rst_n) loads_ok)
   else sva_fail("a_inv_loads");
+  a_inv_tbufs :
+  assert property (@(posedge clk) disable iff (!rst_n) tbufs_ok)
+  else sva_fail("a_inv_tbufs");
   a_row_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) tb_wr_valid |-> row_buffer_ok)
   else sva_fail("a_row_buffer");

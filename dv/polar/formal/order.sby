@@ -2,7 +2,7 @@
 # order.sby : job order proofs around sched and egress
 # =============================================================================
 
-# sched and egress at N_MAX = 32, L_MAX = 2, P = 4, without soft reset. Each
+# sched and egress at N_MAX = 32, P = 4, without soft reset. Each
 # job's tag is its sequence number. Headers, load reports, map answers and
 # output ready are free. The abstract list writes one traceback row per
 # information leaf and the result record two cycles after the job end, with
@@ -10,15 +10,16 @@
 # buffers and payload halves are cut points, because no check reads their
 # data.
 #
-# prove: status beats in take order with their tags, error codes and list
-# sizes, one payload beat per decoded job, output hold and tlast, at most
-# twelve jobs in flight, with the job chain and load helpers, by 1-induction
-# (about 10 s). The record fields and the traceback buffer ownership checks
-# are left out, because their induction needs buffer helpers that are not
-# written. Simulation runs them.
+# prove: status beats in take order with their tags, error codes, list sizes
+# and result records, one payload beat per decoded job, output hold and tlast,
+# at most twelve jobs in flight, and no traceback buffer taking rows or a
+# record while egress holds it, with the job chain, load and buffer helpers,
+# by 1-induction (about 20 s).
+# prove_l4: the same at L_MAX = 4.
 
 [tasks]
-prove
+prove l2
+prove_l4 l4
 
 [options]
 mode prove
@@ -28,11 +29,11 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DDZG_POLAR_NMAX_LOG=5 -DDZG_POLAR_LMAX=2 -DDZG_POLAR_P=4 -DFORMAL --top dzg_polar_order_formal -F order_files.f
+l2: read_slang -DDZG_POLAR_NMAX_LOG=5 -DDZG_POLAR_LMAX=2 -DDZG_POLAR_P=4 -DFORMAL --top dzg_polar_order_formal -F order_files.f
+l4: read_slang -DDZG_POLAR_NMAX_LOG=5 -DDZG_POLAR_LMAX=4 -DDZG_POLAR_P=4 -DFORMAL --top dzg_polar_order_formal -F order_files.f
 prep -top dzg_polar_order_formal
 flatten
 cutpoint t:$mem_v2 n:*half_q n:*u_macro.mem %u %i
-chformal -assert -remove c:f_status_record c:f_row_buffer c:f_result_buffer
 
 [files]
 rtl/dzg_polar_pkg.sv
