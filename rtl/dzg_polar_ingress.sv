@@ -122,14 +122,12 @@ module dzg_polar_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q          <= '0;
-      job_good_q     <= 1'b0;
-      job_bank_q     <= 1'b0;
-      alloc_bank_q   <= 1'b0;
-      hdr_accepted_q <= 1'b0;
+      run_q        <= '0;
+      job_good_q   <= 1'b0;
+      job_bank_q   <= 1'b0;
+      alloc_bank_q <= 1'b0;
     end else begin
-      run_q          <= {run_q[0], 1'b1};
-      hdr_accepted_q <= hdr_take;
+      run_q <= {run_q[0], 1'b1};
       if (hdr_take) begin
         job_good_q <= port_err == ERR_NONE;
       end
@@ -146,6 +144,16 @@ module dzg_polar_ingress
       in_packet_q <= 1'b0;
     end else if (beat_take) begin
       in_packet_q <= !s_axis_tlast;
+    end
+  end
+
+  // A header taken at the edge where a soft reset lands is still counted,
+  // so the pulse to the register unit is kept out of the datapath reset
+  always_ff @(posedge clk or negedge hard_rst_n) begin
+    if (!hard_rst_n) begin
+      hdr_accepted_q <= 1'b0;
+    end else begin
+      hdr_accepted_q <= hdr_take;
     end
   end
 
