@@ -880,8 +880,15 @@ def soft_reset_job_end(draw):
     return [job(draw, 12, 32, 1, snr=None) for _ in range(40)]
 
 
+def soft_reset_header_edge(draw):
+    """More short jobs, so that a sweep of soft resets also lands on the edge
+    at which a header is taken."""
+    return [job(draw, 12, 32, 1, snr=None) for _ in range(130)]
+
+
 RECIPES.update({
     "soft_reset_job_end": soft_reset_job_end,
+    "soft_reset_header_edge": soft_reset_header_edge,
 })
 
 

@@ -313,9 +313,11 @@ module dzg_polar_regs_checker
   // Soft reset
   // ===========================================================================
 
+  // A header taken at the edge where the soft reset lands is reported in the
+  // first cycle of the reset, never later
   a_no_header_in_reset :
   assert property (@(posedge clk) disable iff (!hard_rst_n)
-      !datapath_alive_q |-> !ingress_regs_hdr_accepted)
+      !datapath_alive_q && ingress_regs_hdr_accepted |-> $past(datapath_alive_q))
   else $error("regs: header accepted while the datapath is in reset");
 
   c_write_read_same_cycle :
