@@ -35,7 +35,6 @@ module dzg_polar_egress_checker
     input logic                                 half_wr_valid,
     input logic          [         PHALF_W-1:0] half_wr_half,
     input logic                                 trace_start,
-    input logic                                 trace_push,
     input logic          [             K_W-1:0] trace_k,
     input logic          [$clog2(JOBQ_DEPTH):0] jobq_count_q,
     input logic          [$clog2(JOBQ_DEPTH):0] send_count_q
@@ -225,18 +224,19 @@ module dzg_polar_egress_checker
     end else if (trace_start) begin
       trace_cycles <= 0;
       trace_limit  <= int'(trace_k) + 8;
-    end else if (trace_push) begin
+    end else if (egress_sched_tbuf_free_valid) begin
       trace_cycles <= -1;
     end else if (trace_cycles >= 0) begin
       trace_cycles <= trace_cycles + 1;
     end
   end
 
-  // The hand-off may wait for room in the send queue, so only a traceback
-  // that had room is timed
+  // A traceback is timed from its start to the release of its buffer. The
+  // hand-off to the send queue may wait longer for room, which is not
+  // traceback time.
   a_trace_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (trace_cycles >= 0) && (send_count_q < 3'(JOBQ_DEPTH)) |-> trace_cycles <= trace_limit)
+      trace_cycles >= 0 |-> trace_cycles <= trace_limit)
   else $error("egress: traceback longer than K + 8 cycles");
 
   a_jobq_bound :
@@ -294,7 +294,6 @@ bind dzg_polar_egress dzg_polar_egress_checker u_egress_checker (
     .half_wr_valid               (trace_send_half_wr_valid),
     .half_wr_half                (trace_send_half_wr_half),
     .trace_start                 (u_trace.trace_start),
-    .trace_push                  (u_trace.job_push),
     .trace_k                     (jobq_trace_token.k),
     .jobq_count_q                (jobq_count_q),
     .send_count_q                (u_send.queue_count_q)
