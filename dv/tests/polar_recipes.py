@@ -886,9 +886,26 @@ def soft_reset_header_edge(draw):
     return [job(draw, 12, 32, 1, snr=None) for _ in range(130)]
 
 
+def trace_wait(draw):
+    """A decoded job behind six status-only jobs on a stalled output, so that
+    its traceback ends while the send queue is full."""
+    jobs = header_errors(draw, 6) + [job(draw, 501, 1024, 8)] + header_errors(draw, 2)
+    jobs += [small_job(draw), job(draw, 200, 400, 4), small_job(draw)]
+    return jobs
+
+
+def trace_wait_commands():
+    return [command("c1", "B", 2000)]
+
+
 RECIPES.update({
     "soft_reset_job_end": soft_reset_job_end,
     "soft_reset_header_edge": soft_reset_header_edge,
+    "trace_wait": trace_wait,
+})
+
+COMMANDS.update({
+    "trace_wait": trace_wait_commands,
 })
 
 
