@@ -7,6 +7,13 @@ rtl/dzg_ram_sp.sv
 rtl/dzg_polar_tb_ram.sv
 rtl/dzg_beat_packer.sv
 rtl/dzg_polar_pe_ptr.sv
+rtl/dzg_polar_list_rank.sv
+rtl/dzg_polar_list_assign.sv
+rtl/dzg_polar_list_select.sv
+rtl/dzg_polar_list_commit.sv
+rtl/dzg_polar_list_choice.sv
+rtl/dzg_polar_list_gap.sv
+rtl/dzg_polar_list.sv
 rtl/dzg_polar_sched.sv
 rtl/dzg_polar_egress_trace.sv
 rtl/dzg_polar_egress_tbufs.sv
@@ -16,4 +23,5 @@ dv/polar/formal/dzg_beat_packer_formal.sv
 dv/polar/formal/dzg_polar_ptr_formal.sv
 dv/polar/formal/dzg_polar_walk_formal.sv
 dv/polar/formal/dzg_polar_order_formal.sv
+dv/polar/formal/dzg_polar_list_formal.sv
 dv/polar/formal/tb_polar_formal_sva.sv

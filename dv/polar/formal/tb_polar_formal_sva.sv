@@ -148,6 +148,64 @@ module tb;
   );
 
   // ===========================================================================
+  // List harness
+  // ===========================================================================
+
+  logic                            list_job_start;
+  logic                            list_job_end;
+  polar_ctx_t                      list_ctx;
+  logic                            list_op_valid;
+  polar_op_t                       list_op;
+  logic [L_MAX-1:0][LLR_W-1:0]     list_leaf_llr;
+  logic [L_MAX-1:0][PEN_W-1:0]     list_rate0_pen;
+
+  dzg_polar_list_formal u_list (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .free_job_start(list_job_start),
+      .free_job_end  (list_job_end),
+      .free_ctx      (list_ctx),
+      .free_op_valid (list_op_valid),
+      .free_op       (list_op),
+      .free_leaf_llr (list_leaf_llr),
+      .free_rate0_pen(list_rate0_pen)
+  );
+
+  // Jobs restart when their leaf budget runs low. Leaf LLRs are often
+  // small, so that candidates tie.
+  always @(negedge clk) begin
+    int        leaves;
+    polar_op_t op;
+    op = '0;
+    list_job_start <= 1'b0;
+    list_job_end   <= 1'b0;
+    list_op_valid  <= 1'b0;
+    list_ctx       <= '0;
+    if (rst_n && u_list.quiet && (!u_list.started_q || (int'(u_list.budget_q) > N_MAX - 4)
+                                  || chance(1))) begin
+      list_job_start    <= 1'b1;
+      list_job_end      <= u_list.started_q;
+      list_ctx.list_log <= LLOG_W'($urandom_range($clog2(L_MAX)));
+    end else if (rst_n && u_list.started_q && (u_list.info_q == '0) && chance(70)) begin
+      op.kind  = op_kind_e'($urandom_range(2));
+      op.stage = (op.kind == OP_LEAF) ? '0 : STAGE_W'($urandom_range(1, NMAX_LOG - 1));
+      op.ltype = leaf_type_e'($urandom_range(2));
+      if (u_list.rate0_q[0] && (op.ltype == LEAF_INFO)) op.ltype = LEAF_FROZEN;
+      op.last  = chance(60);
+      op.leaf  = LEAF_W'($urandom);
+      leaves   = (op.kind == OP_STAGE) ? 0 : (op.kind == OP_LEAF) ? 1
+                 : (int'(op.stage) < P_LOG) ? (1 << op.stage) : P;
+      list_op <= op;
+      if (int'(u_list.budget_q) + leaves <= N_MAX) list_op_valid <= 1'b1;
+    end
+    for (int l = 0; l < L_MAX; l++) begin
+      list_leaf_llr[l] <= chance(50) ? LLR_W'($urandom_range(7) - 3)
+                          : LLR_W'($urandom_range(2 * LLR_MAX) - LLR_MAX);
+      list_rate0_pen[l] <= PEN_W'($urandom_range(LLR_MAX * int'(u_list.rate0_leaves_q[1])));
+    end
+  end
+
+  // ===========================================================================
   // Job draw
   // ===========================================================================
 
@@ -243,7 +301,11 @@ module tb;
     repeat (CYCLES) @(posedge clk);
 
     errors += u_packer.sva_failures + u_ptr.sva_failures + u_walk.sva_failures
-              + u_order.sva_failures;
+              + u_order.sva_failures + u_list.sva_failures;
+    if (u_list.commits < MIN_DECODED * 10) begin
+      $error("list harness: %0d commits, below %0d", u_list.commits, MIN_DECODED * 10);
+      errors++;
+    end
     if (u_walk.jobs_ended < MIN_JOBS) begin
       $error("walk harness: %0d jobs ended, below %0d", u_walk.jobs_ended, MIN_JOBS);
       errors++;
@@ -253,8 +315,8 @@ module tb;
              u_order.statuses, u_order.decoded, MIN_JOBS, MIN_DECODED);
       errors++;
     end
-    $display("walk jobs %0d, order status beats %0d (%0d decoded)", u_walk.jobs_ended,
-             u_order.statuses, u_order.decoded);
+    $display("walk jobs %0d, order status beats %0d (%0d decoded), list commits %0d",
+             u_walk.jobs_ended, u_order.statuses, u_order.decoded, u_list.commits);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
