@@ -245,6 +245,36 @@ module dzg_polar_construct_checker
       jobq_push |-> building_q || (desc_take && !desc_good))
   else $error("construct: job pushed with no construction ending");
 
+  // ===========================================================================
+  // Intake without needless stalls
+  // ===========================================================================
+
+  // Every descriptor inside is either in construction or in the job queue,
+  // so the queue fill follows from the shadow alone.
+  logic [ShadowW:0] queue_fill;
+  logic             queue_open;
+
+  assign queue_fill = shadow_count_q - (ShadowW + 1)'(building_q);
+  assign queue_open = queue_fill < (ShadowW + 1)'(JOBQ_DEPTH);
+
+  a_take_good :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_construct_desc_valid && desc_good && alloc_free && !building_q && queue_open |->
+      construct_ingress_desc_ready)
+  else
+    $error(
+        "construct: descriptor held while map %0d, the builder and the queue were free",
+        $sampled(
+            alloc_q
+        )
+    );
+
+  a_take_header_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_construct_desc_valid && !desc_good && !building_q && queue_open |->
+      construct_ingress_desc_ready)
+  else $error("construct: header-error descriptor held while the builder and the queue were free");
+
   c_wait_for_map :
   cover property (@(posedge clk) disable iff (!rst_n)
       ingress_construct_desc_valid && desc_good && !building_q && !alloc_free);
