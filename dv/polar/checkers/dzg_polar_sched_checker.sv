@@ -627,8 +627,89 @@ module dzg_polar_sched_checker
       && (sched_egress_token.tbuf == sched_core_ctx.tbuf))
   else $error("sched: token of a started job does not name its traceback buffer");
 
+  // ===========================================================================
+  // Head take without needless stalls
+  // ===========================================================================
+
+  // A length-error job counts as pending from its take until its buffers
+  // are seen freed, one cycle longer than sched holds it.
+  logic [OrderDepth-1:0] held_length_q;
+  logic [ OrderPtrW:0]   length_pending_q;
+  logic                  head_length_err;
+  logic                  head_loaded;
+  logic                  token_room;
+  logic                  walk_open;
+  logic                  tbuf_open;
+
+  assign head_loaded     = load_count_q != '0;
+  assign head_length_err = load_err_q[load_rd_q] != ERR_NONE;
+  assign token_room      = !sched_egress_token_valid || egress_sched_token_ready;
+  assign tbuf_open       = !tbuf_held_q[tbuf_turn_q];
+
+  // the walk takes a new job from the second cycle of job end, three cycles
+  // after the last operation or five after a last information leaf
+  assign walk_open = !sched_list_job_start && (!in_job_q || (end_count_q inside {3'd1, 3'd2}));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_length_q    <= '0;
+      length_pending_q <= '0;
+    end else begin
+      if (head_good) held_length_q[held_wr_q] <= head_length_err;
+      length_pending_q <= length_pending_q + (OrderPtrW + 1)'(head_good && head_length_err)
+          - (OrderPtrW + 1)'(free_valid && held_length_q[held_rd_q]);
+    end
+  end
+
+  a_start_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      construct_sched_job_valid && (head.err == ERR_NONE) && head_loaded && !head_length_err
+      && token_room && tbuf_open && walk_open |-> sched_construct_job_ready)
+  else
+    $error(
+        "sched: job tag %04h not started with its load ended, traceback buffer %0d free and the walk open",
+        $sampled(
+            head.tag
+        ),
+        $sampled(
+            tbuf_turn_q
+        )
+    );
+
+  a_header_error_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      construct_sched_job_valid && (head.err != ERR_NONE) && token_room |->
+      sched_construct_job_ready)
+  else $error("sched: header-error job tag %04h held with room for its token", $sampled(head.tag));
+
+  a_length_error_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      construct_sched_job_valid && (head.err == ERR_NONE) && head_loaded && head_length_err
+      && token_room && (length_pending_q == '0) |-> sched_construct_job_ready)
+  else
+    $error(
+        "sched: length-error job tag %04h held with room for its token and no free pending",
+        $sampled(
+            head.tag
+        )
+    );
+
+  // The psum beta select has no entry at or above N_MAX, so the held
+  // operation must stay inside the build even while no operation is valid.
+  a_op_stage_held :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(op.stage) < NMAX_LOG)
+  else $error("sched: operation register holds stage %0d", $sampled(op.stage));
+
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) sched_list_job_start && sched_list_job_end);
+
+  c_start_behind_token :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      head_good && sched_egress_token_valid && egress_sched_token_ready);
+
+  c_start_previous_tbuf_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      head_good && !head_length_err && (tbuf_held_q != '0));
 
   c_length_error_in_decode :
   cover property (@(posedge clk) disable iff (!rst_n)
