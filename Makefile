@@ -339,6 +339,7 @@ polar-formal-ci: polar-formal-sva
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/ptr dv/polar/formal/ptr.sby l2 l4
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/order dv/polar/formal/order.sby prove prove_l4
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/walk dv/polar/formal/walk.sby prove
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/list dv/polar/formal/list.sby l2
 
 polar-formal-sva: SIM_CACHE = $(POLAR_FORMAL_BUILD)/sim-cache
 polar-formal-sva:

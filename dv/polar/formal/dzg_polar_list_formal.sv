@@ -268,7 +268,7 @@ module dzg_polar_list_formal
   always_comb begin
     int pair;
     int pending;
-    pipe_ok = (u_list.job_list_log_q == list_log_q) && (leaves_q <= 2'd3)
+    pipe_ok = (u_list.job_list_log_q == list_log_q)
               && ((1 << list_log_q) <= L_MAX) && (32'(budget_q) <= N_MAX)
               && (u_list.info_e1 == info_q[0]) && (u_list.commit_e2 == info_q[1])
               && (u_list.rate0_e1 == rate0_q[0]) && (u_list.rate0_e2 == rate0_q[1])

@@ -22,8 +22,6 @@ module dzg_polar_walk_formal
 
   localparam int LeafCountW = LEAF_W + 1;
   localparam int CostW      = 12;
-  localparam int OrderDepth = 8;
-  localparam int OrderPtrW  = $clog2(OrderDepth);
 
   // ===========================================================================
   // Unit under proof
