@@ -329,9 +329,10 @@ POLAR_FORMAL_SVA_F := dv/polar/formal/formal_sva.f
 
 .PHONY: polar-formal polar-formal-ci polar-formal-sva
 
-# every proof and the cover, about four minutes
+# every proof and the cover, about fifteen minutes
 polar-formal: polar-formal-ci
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/walk dv/polar/formal/walk.sby cover
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/list dv/polar/formal/list.sby l4
 
 # the harness properties in simulation and every induction, under two minutes
 polar-formal-ci: polar-formal-sva

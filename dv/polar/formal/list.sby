@@ -12,7 +12,7 @@
 # survivors of active parents, survivors equal to the first min(2 active,
 # L_job) candidates in order of metric then index, and survivor metrics, with
 # pipeline, metric bound and gap helpers, by 1-induction at L_MAX = 2 (about
-# 10 s) and 4.
+# 10 s) and 4 (about ten minutes).
 [tasks]
 l2
 l4
