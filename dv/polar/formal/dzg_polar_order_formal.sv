@@ -163,14 +163,15 @@ module dzg_polar_order_formal
   logic                      held_valid_q;
   logic                      bank_next_q;
   logic       [ MAP_W-1:0]   map_next_q;
-  logic       [       2:0]   banks_held_q;
+  logic       [       3:0]   banks_held_q;
   logic                      job_ok;
   logic                      load_ok;
 
   // load reports not yet matched with a good job, as sched queues them
-  logic       [3:0][ERR_W-1:0] load_err_q;
-  logic       [       1:0]   load_wr_q;
-  logic       [       1:0]   load_rd_q;
+  logic       [7:0][ERR_W-1:0] load_err_q;
+  logic       [       2:0]   load_wr_q;
+  logic       [       2:0]   load_rd_q;
+  logic       [       3:0]   loads_ahead_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,6 +183,7 @@ module dzg_polar_order_formal
       load_err_q   <= '0;
       load_wr_q    <= '0;
       load_rd_q    <= '0;
+      loads_ahead_q <= '0;
     end else begin
       held_valid_q <= free_job_valid && !job_ready;
       held_job_q   <= free_job;
@@ -194,7 +196,8 @@ module dzg_polar_order_formal
         load_err_q[load_wr_q] <= free_load_err;
         load_wr_q             <= load_wr_q + 1'b1;
       end
-      banks_held_q <= banks_held_q + 3'(free_load_valid) - 3'(bank_free_valid);
+      banks_held_q  <= banks_held_q + 4'(free_load_valid) - 4'(bank_free_valid);
+      loads_ahead_q <= loads_ahead_q + 4'(free_load_valid) - 4'(head_good);
     end
   end
 
@@ -207,7 +210,11 @@ module dzg_polar_order_formal
                && (free_job.bank == bank_next_q) && (free_job.map == map_next_q);
     end
     if (held_valid_q) job_ok = job_ok && free_job_valid && (free_job == held_job_q);
-    load_ok = !free_load_valid || ((banks_held_q < 3'd2)
+    // A job cut short at its header reports its load without waiting for
+    // its bank. Every reported job holds a descriptor entry or a map until
+    // sched takes it.
+    load_ok = !free_load_valid || (((banks_held_q < 4'd2) || (free_load_err == ERR_SHORT))
+                                   && (loads_ahead_q < 4'(DESC_DEPTH + MAPS))
                                    && (free_load_err inside {ERR_NONE, ERR_SHORT, ERR_LONG}));
   end
 
@@ -508,16 +515,17 @@ module dzg_polar_order_formal
   logic loads_ok;
 
   always_comb begin
-    loads_ok = (32'(u_sched.tbuf_next_q) < TBUFS) && (u_sched.load_rd_q[1:0] == load_rd_q) && (u_sched.load_wr_q[1:0] == load_wr_q)
-               && (banks_held_q <= 3'd2)
+    loads_ok = (32'(u_sched.tbuf_next_q) < TBUFS) && (u_sched.load_rd_q == load_rd_q)
+               && (u_sched.load_wr_q == load_wr_q) && (loads_ahead_q == 4'(u_sched.load_count_q))
+               && (loads_ahead_q <= 4'(DESC_DEPTH + MAPS))
                && (32'(banks_held_q) == 32'(u_sched.load_count_q) + 32'(u_sched.walk_state_q != 2'd0)
                                         + 32'(u_sched.free_pending_q) + 32'(u_sched.bank_free_valid_q))
                && (3'(u_sched.load_wr_q - u_sched.load_rd_q) == u_sched.load_count_q);
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 8; i++) begin
       if (i < 32'(u_sched.load_count_q)) begin
         loads_ok = loads_ok
-                   && (u_sched.load_err_q[u_sched.load_rd_q + 3'(i)] == load_err_q[load_rd_q + 2'(i)])
-                   && (load_err_q[load_rd_q + 2'(i)] inside {ERR_NONE, ERR_SHORT, ERR_LONG});
+                   && (u_sched.load_err_q[u_sched.load_rd_q + 3'(i)] == load_err_q[load_rd_q + 3'(i)])
+                   && (load_err_q[load_rd_q + 3'(i)] inside {ERR_NONE, ERR_SHORT, ERR_LONG});
       end
     end
   end

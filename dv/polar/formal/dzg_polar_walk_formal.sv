@@ -149,7 +149,7 @@ module dzg_polar_walk_formal
   logic                   held_valid_q;
   logic                   bank_next_q;
   logic       [MAP_W-1:0] map_next_q;
-  logic       [      2:0] banks_held_q;
+  logic       [      3:0] banks_held_q;
   logic       [      3:0] loads_ahead_q;
   logic                   job_ok;
   logic                   load_ok;
@@ -169,7 +169,7 @@ module dzg_polar_walk_formal
         bank_next_q <= !bank_next_q;
         map_next_q  <= (map_next_q == MAP_W'(MAPS - 1)) ? '0 : map_next_q + 1'b1;
       end
-      banks_held_q  <= banks_held_q + 3'(free_load_valid) - 3'(bank_free_valid);
+      banks_held_q  <= banks_held_q + 4'(free_load_valid) - 4'(bank_free_valid);
       loads_ahead_q <= loads_ahead_q + 4'(free_load_valid) - 4'(head_good);
     end
   end
@@ -183,7 +183,11 @@ module dzg_polar_walk_formal
                && (free_job.bank == bank_next_q) && (free_job.map == map_next_q);
     end
     if (held_valid_q) job_ok = job_ok && free_job_valid && (free_job == held_job_q);
-    load_ok = !free_load_valid || ((banks_held_q < 3'd2)
+    // A job cut short at its header reports its load without waiting for
+    // its bank. Every reported job holds a descriptor entry or a map until
+    // sched takes it.
+    load_ok = !free_load_valid || (((banks_held_q < 4'd2) || (free_load_err == ERR_SHORT))
+                                   && (loads_ahead_q < 4'(DESC_DEPTH + MAPS))
                                    && (free_load_err inside {ERR_NONE, ERR_SHORT, ERR_LONG}));
   end
 
@@ -510,7 +514,7 @@ module dzg_polar_walk_formal
               && (u_sched.bank_free_valid_q == u_sched.map_free_valid_q)
               && (!u_sched.free_wait_q || (u_sched.free_pending_q && (walk_state != 2'd0)))
               && (32'(banks_held_q) == 32'(u_sched.load_count_q) + 32'(jobs_held_q))
-              && (banks_held_q <= 3'd2) && (loads_ahead_q == 4'(u_sched.load_count_q));
+              && (loads_ahead_q <= 4'(DESC_DEPTH + MAPS)) && (loads_ahead_q == 4'(u_sched.load_count_q));
   end
 
   // bank and map of each holder, in free order, follow the turns

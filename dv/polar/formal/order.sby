@@ -3,8 +3,8 @@
 # =============================================================================
 
 # sched and egress at N_MAX = 32, P = 4, without soft reset. Each
-# job's tag is its sequence number. Headers, load reports, map answers and
-# output ready are free. The abstract list writes one traceback row per
+# job's tag is its sequence number. Headers, load reports (as in walk.sby),
+# map answers and output ready are free. The abstract list writes one traceback row per
 # information leaf and the result record two cycles after the job end, with
 # the job's sequence number as metric, rank and CRC flag. The traceback
 # buffers and payload halves are cut points, because no check reads their

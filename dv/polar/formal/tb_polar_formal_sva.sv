@@ -260,7 +260,8 @@ module tb;
   // The bank and map turns have already moved past a take at the last edge,
   // and a descriptor that waits keeps its own.
   always @(negedge clk) begin
-    polar_desc_t job;
+    polar_desc_t      job;
+    logic [ERR_W-1:0] load_err;
     if (!rst_n) begin
       walk_job_valid  <= 1'b0;
       order_job_valid <= 1'b0;
@@ -276,12 +277,16 @@ module tb;
         order_job       <= draw_job(u_order.bank_next_q, u_order.map_next_q, 1);
       end
     end
-    walk_load_valid   <= (u_walk.banks_held_q < 3'd2) && chance(30);
-    walk_load_err     <= chance(70) ? ERR_NONE : load_errs[$urandom_range(1, 2)];
+    load_err           = chance(70) ? ERR_NONE : load_errs[$urandom_range(1, 2)];
+    walk_load_err     <= load_err;
+    walk_load_valid   <= ((u_walk.banks_held_q < 4'd2) || (load_err == ERR_SHORT))
+                         && (u_walk.loads_ahead_q < 4'(DESC_DEPTH + MAPS)) && chance(30);
     walk_token_ready  <= chance(70);
     walk_tbuf_free    <= chance(30);
-    order_load_valid  <= (u_order.banks_held_q < 3'd2) && chance(30);
-    order_load_err    <= chance(70) ? ERR_NONE : load_errs[$urandom_range(1, 2)];
+    load_err           = chance(70) ? ERR_NONE : load_errs[$urandom_range(1, 2)];
+    order_load_err    <= load_err;
+    order_load_valid  <= ((u_order.banks_held_q < 4'd2) || (load_err == ERR_SHORT))
+                         && (u_order.loads_ahead_q < 4'(DESC_DEPTH + MAPS)) && chance(30);
     order_leaf_type   <= leaf_type_e'($urandom_range(2));
     order_rate0       <= chance(30);
     order_result_slot <= SLOT_W'($urandom);

@@ -5,8 +5,9 @@
 # sched alone at N_MAX = 32, L_MAX = 2, P = 4. The map is free when a job
 # starts and fixed until its end, with exactly K information and n_PC PC
 # leaves, and a node is rate-0 when all its leaves are frozen. Headers, load
-# reports (at most two banks loaded and not freed), token ready and the
-# traceback frees (oldest buffer first, after its job's end) are free.
+# reports, token ready and the traceback frees (oldest buffer first, after
+# its job's end) are free. A load waits for its bank unless the job was cut
+# short at its header, and at most seven reported jobs wait for sched.
 #
 # prove: leaf order and coverage, operation rows and kinds, rate-0 skips,
 # leaf types, the gap after an information leaf, K and n_PC at the job end,
