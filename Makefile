@@ -334,13 +334,14 @@ polar-formal: polar-formal-ci
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/walk dv/polar/formal/walk.sby cover
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/list dv/polar/formal/list.sby l4
 
-# the harness properties in simulation and every induction, under two minutes
+# the harness properties in simulation, the inductions and the bank check, about three minutes
 polar-formal-ci: polar-formal-sva
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/packer dv/polar/formal/packer.sby prove pdr
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/ptr dv/polar/formal/ptr.sby l2 l4
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/order dv/polar/formal/order.sby prove prove_l4
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/walk dv/polar/formal/walk.sby prove
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/list dv/polar/formal/list.sby l2
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/bank dv/polar/formal/bank.sby bmc
 
 polar-formal-sva: SIM_CACHE = $(POLAR_FORMAL_BUILD)/sim-cache
 polar-formal-sva:

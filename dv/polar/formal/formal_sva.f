@@ -14,6 +14,8 @@ rtl/dzg_polar_list_commit.sv
 rtl/dzg_polar_list_choice.sv
 rtl/dzg_polar_list_gap.sv
 rtl/dzg_polar_list.sv
+rtl/dzg_polar_ingress_hdr.sv
+rtl/dzg_polar_ingress.sv
 rtl/dzg_polar_sched.sv
 rtl/dzg_polar_egress_trace.sv
 rtl/dzg_polar_egress_tbufs.sv
@@ -24,4 +26,5 @@ dv/polar/formal/dzg_polar_ptr_formal.sv
 dv/polar/formal/dzg_polar_walk_formal.sv
 dv/polar/formal/dzg_polar_order_formal.sv
 dv/polar/formal/dzg_polar_list_formal.sv
+dv/polar/formal/dzg_polar_bank_formal.sv
 dv/polar/formal/tb_polar_formal_sva.sv

@@ -206,6 +206,64 @@ module tb;
   end
 
   // ===========================================================================
+  // Channel bank harness
+  // ===========================================================================
+
+  logic         bank_tvalid;
+  logic [127:0] bank_tdata;
+  logic         bank_tlast;
+  logic         bank_desc_ready;
+  logic         bank_release;
+
+  dzg_polar_bank_formal u_bank (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .free_tvalid    (bank_tvalid),
+      .free_tdata     (bank_tdata),
+      .free_tlast     (bank_tlast),
+      .free_desc_ready(bank_desc_ready),
+      .free_release   (bank_release)
+  );
+
+  // Jobs of a header and N_MAX / 16 LLR beats, some cut short at or after
+  // the header, some too long, some with a bad header
+  typedef struct packed {
+    logic [127:0] data;
+    logic         last;
+  } stream_beat_t;
+
+  stream_beat_t stream_queue[$];
+
+  function automatic void draw_stream_job();
+    polar_header_t header;
+    int            beats;
+    int            length;
+    header      = '0;
+    header.tag  = TAG_W'($urandom);
+    header.a    = FIELD_W'(chance(10) ? 5 : $urandom_range(A_MIN, A_CRC6_MAX));
+    header.e    = FIELD_W'($urandom_range(int'(header.a) + 6 + N_PC, 2 * N_MAX));
+    header.list = 8'(1 << $urandom_range($clog2(L_MAX)));
+    beats       = N_MAX / BEAT_LLRS;
+    length      = beats;
+    if (chance(10)) length = $urandom_range(0, beats - 1);
+    else if (chance(10)) length = beats + 1;
+    stream_queue.push_back('{data: 128'(header), last: length == 0});
+    for (int b = 1; b <= length; b++) begin
+      stream_queue.push_back('{data: {$urandom, $urandom, $urandom, $urandom}, last: b == length});
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && bank_tvalid && u_bank.tready) void'(stream_queue.pop_front());
+    if (stream_queue.size() == 0) draw_stream_job();
+    bank_tvalid     <= rst_n && chance(80);
+    bank_tdata      <= stream_queue[0].data;
+    bank_tlast      <= stream_queue[0].last;
+    bank_desc_ready <= chance(60);
+    bank_release    <= chance(20);
+  end
+
+  // ===========================================================================
   // Job draw
   // ===========================================================================
 
@@ -306,7 +364,11 @@ module tb;
     repeat (CYCLES) @(posedge clk);
 
     errors += u_packer.sva_failures + u_ptr.sva_failures + u_walk.sva_failures
-              + u_order.sva_failures + u_list.sva_failures;
+              + u_order.sva_failures + u_list.sva_failures + u_bank.sva_failures;
+    if (u_bank.loads < MIN_JOBS) begin
+      $error("bank harness: %0d loads, below %0d", u_bank.loads, MIN_JOBS);
+      errors++;
+    end
     if (u_list.commits < MIN_DECODED * 10) begin
       $error("list harness: %0d commits, below %0d", u_list.commits, MIN_DECODED * 10);
       errors++;
@@ -320,8 +382,8 @@ module tb;
              u_order.statuses, u_order.decoded, MIN_JOBS, MIN_DECODED);
       errors++;
     end
-    $display("walk jobs %0d, order status beats %0d (%0d decoded), list commits %0d",
-             u_walk.jobs_ended, u_order.statuses, u_order.decoded, u_list.commits);
+    $display("walk jobs %0d, order status beats %0d (%0d decoded), list commits %0d, loads %0d",
+             u_walk.jobs_ended, u_order.statuses, u_order.decoded, u_list.commits, u_bank.loads);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
