@@ -895,7 +895,11 @@ def trace_wait(draw):
 
 
 def trace_wait_commands():
-    return [command("c1", "B", 2000)]
+    # the output is held through the decode and traceback of the decoded job
+    return [command("c1", "K", data=1),
+            command("c0", "D", 4000, mask=0),
+            command("c0", "D", 4000, mask=0),
+            command("c0", "K", data=0)]
 
 
 RECIPES.update({
