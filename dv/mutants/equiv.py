@@ -23,14 +23,14 @@ splitnets on
 
 [gold]
 plugin -i slang
-read_slang -D DZG_NW={nw} {gold_files} --top {top}
+read_slang -D DZG_NW={nw}{defines} {gold_files} --top {top}
 prep -top {top}
 memory_map
 {passes}opt_clean
 
 [gate]
 plugin -i slang
-read_slang -D DZG_NW={nw} {gate_files} --top {top}
+read_slang -D DZG_NW={nw}{defines} {gate_files} --top {top}
 prep -top {top}
 memory_map
 {passes}opt_clean
@@ -44,13 +44,13 @@ engine smtbmc bitwuzla
 
 MITER_TEMPLATE = """\
 plugin -i slang
-read_slang -D DZG_NW={nw} {gold_files} --top {top}
+read_slang -D DZG_NW={nw}{defines} {gold_files} --top {top}
 hierarchy -top {top}
 proc
 flatten
 rename {top} gold
 design -stash gold
-read_slang -D DZG_NW={nw} {gate_files} --top {top}
+read_slang -D DZG_NW={nw}{defines} {gate_files} --top {top}
 hierarchy -top {top}
 proc
 flatten
@@ -72,7 +72,7 @@ SBY_TEMPLATE = """\
 mode prove
 
 [engines]
-abc pdr
+{engine}
 
 [script]
 read_rtlil miter.il
@@ -98,11 +98,15 @@ def wrapper(ports_file, clock, resets):
         ['    input %s%s%s' % (width or '', name, ',' if k + 1 < len(inputs) else '')
          for k, (width, name) in enumerate(inputs)] + [');', '',
         '  reg first = 1\'b1;', '  always @(posedge in_%s) first <= 1\'b0;' % clock,
-        '  always @* if (first) assume (%s);' % ' && '.join('!in_%s' % r for r in resets),
+        '  always @* if (first) assume (%s);' % (' && '.join('!in_%s' % r for r in resets) or "1'b1"),
         '', '  miter u_miter (']
     lines += ['      .%s(%s),' % (name, name) for _, name in inputs]
     lines += ['      .trigger()', '  );', '', 'endmodule', '']
     return '\n'.join(lines)
+
+
+def defines(args):
+    return ''.join(' -D %s' % define for define in args.define)
 
 
 def sequential(args, row, folder, gate_root):
@@ -112,7 +116,7 @@ def sequential(args, row, folder, gate_root):
         os.makedirs(work)
         with open(os.path.join(work, 'miter.ys'), 'w') as handle:
             handle.write(MITER_TEMPLATE.format(
-                nw=nw, top=args.top,
+                nw=nw, top=args.top, defines=defines(args),
                 gold_files=' '.join(os.path.join(ROOT, path) for path in args.files),
                 gate_files=' '.join(os.path.join(gate_root, path) for path in args.files)))
         result = subprocess.run(['yosys', '-q', '-l', 'miter.log', 'miter.ys'], cwd=work,
@@ -123,7 +127,7 @@ def sequential(args, row, folder, gate_root):
         with open(os.path.join(work, 'equiv_top.v'), 'w') as handle:
             handle.write(wrapper(os.path.join(work, 'miter_ports.v'), args.clock, args.resets))
         with open(os.path.join(work, 'equiv.sby'), 'w') as handle:
-            handle.write(SBY_TEMPLATE)
+            handle.write(SBY_TEMPLATE.format(engine=args.engine))
         # the solver runs in its own process group, so a time-out ends all of it
         process = subprocess.Popen(['sby', '-f', 'equiv.sby'], cwd=work, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, text=True, start_new_session=True)
@@ -171,6 +175,8 @@ def main():
     parser.add_argument('--files', nargs='+', required=True,
                         help='rtl files the module needs, package first')
     parser.add_argument('--nw', nargs='+', default=['32', '8'])
+    parser.add_argument('--define', nargs='+', default=[],
+                        help='further macros of every build, for example DZG_POLAR_P=8')
     parser.add_argument('--depth', type=int, default=8)
     parser.add_argument('--pass', dest='passes', action='append', default=[],
                         help='yosys pass run on both gold and gate, for example "opt_dff -sat"')
@@ -178,22 +184,28 @@ def main():
     parser.add_argument('--nomatch', nargs='+', default=[],
                         help='internal nets left unmatched, so they are proved through')
     parser.add_argument('--sequential', action='store_true',
-                        help='miter of gold and gate from reset, proved with PDR')
+                        help='miter of gold and gate from reset, proved by --engine')
+    parser.add_argument('--engine', default='abc pdr',
+                        help='engine of the sequential proof, for example "abc scorr; pdr"')
     parser.add_argument('--clock', default='clk')
-    parser.add_argument('--resets', nargs='+', default=['rst_n'])
+    parser.add_argument('--resets', nargs='*', default=['rst_n'],
+                        help='resets held in the first cycle, none for a block without one')
     parser.add_argument('--timeout', type=int, default=1200)
     parser.add_argument('--block', default='tdec', choices=sorted(run.BLOCKS))
     args = parser.parse_args()
 
     _, rows = run.read_table(os.path.join(ROOT, run.BLOCKS[args.block]['table']))
     row = next(row for row in rows if row['id'] == args.mutant)
-    folder = os.path.join(os.path.abspath(args.build), row['id'])
+    # the blocks' tables reuse mutant ids
+    name = row['id'] if args.block == 'tdec' else '%s_%s' % (args.block, row['id'])
+    folder = os.path.join(os.path.abspath(args.build), name)
     shutil.rmtree(folder, ignore_errors=True)
 
     # gold is the checked-in RTL, gate the same files with the mutant applied
     gate_root = os.path.join(folder, 'gate')
     os.makedirs(os.path.join(gate_root, 'rtl'))
     for path in args.files:
+        os.makedirs(os.path.dirname(os.path.join(gate_root, path)), exist_ok=True)
         shutil.copy(os.path.join(ROOT, path), os.path.join(gate_root, path))
     if row['file'] not in args.files:
         sys.exit('%s is not among --files' % row['file'])
@@ -209,7 +221,7 @@ def main():
         config = os.path.join(folder, 'nw%s.eqy' % nw)
         with open(config, 'w') as handle:
             handle.write(EQY_TEMPLATE.format(
-                nw=nw, top=args.top, depth=args.depth,
+                nw=nw, top=args.top, depth=args.depth, defines=defines(args),
                 passes=''.join(p + '\n' for p in args.passes),
                 match=('[match %s]\n' % args.top + ''.join('gold-nomatch %s\ngate-nomatch %s\n' % (name, name) for name in args.nomatch)
                        + '\n') if args.nomatch else '',
