@@ -196,11 +196,81 @@ egress     Statuses in token order, no traceback buffer read before its record
 regs       AXI4-Lite channel rules and register behaviour
 =========  ====================================================================
 
-4. Mutants
+
+4. Coverage
+===========
+
+``make polar-coverage`` builds the unit testbenches and the top-level
+testbench in Verilator with line and branch coverage of the polar RTL, runs
+the lists and reports each file, with the exclusions of
+``dv/coverage/polar_exclusions.txt``, each with its reason. The cover points
+of the test plan are in ``dv/coverage/dzg_polar_cover.sv``: every list size,
+rate-matching mode and code length class, CRC6 with n_PC^wm 0 and 1 and
+CRC11, a PC leaf, a candidate tie, a fork that kills a parent and reuses its
+slot, rate-0 nodes at stages 1 to 8 (no legal code has one at stage 9), all
+map and traceback buffers in use, the token queue full, every error code, a
+soft reset in each state and with each held beat, and a path chosen at a rank
+above 0.
+
+Verilator 5.052 cannot build every testbench of the block, so the coverage
+run differs from the Poppy runs as follows. The bound checkers are left out of
+the Verilator builds, because the sched and psum checkers use ``$past`` of a
+variable index, which the simulator folds to an unknown, and the options that
+avoid it break ``inside`` with enumeration items in the pe and sched checkers.
+The sched, pe, egress, ingress and regs unit testbenches are skipped, each
+with its reason printed in every run. The checkers and the skipped
+testbenches run in every Poppy run of ``make polar-test``.
+
+5. Formal proofs
+================
+
+``make polar-formal-ci`` runs the harness properties in simulation and every
+induction below, and ``make polar-formal`` adds the longer runs. Every proof
+builds the RTL at N_MAX = 32 and P = 4, and every property is also written as
+concurrent SVA and run in Poppy by the simulation harness
+``dv/polar/formal/tb_polar_formal_sva.sv``, which drives every harness at
+random for 20,000 cycles. The following table lists the proofs.
+
+==============  =============================================  ==========================
+Proof           Properties                                     Result
+==============  =============================================  ==========================
+``order.sby``   sched and egress: status beats in job order    Unbounded (1-induction),
+                with their tags, codes, list sizes and result  L_MAX = 2 and 4
+                records, one payload beat per decoded job,
+                traceback buffers not written while egress
+                holds them
+``walk.sby``    sched: every leaf visited or skipped once in   Unbounded (1-induction),
+                increasing order, rate-0 operations exactly    L_MAX = 2
+                at all-frozen nodes, two idle cycles after an
+                information leaf, K and n_PC leaves per job,
+                decode time of the cost table, banks, maps
+                and traceback buffers in job order
+``ptr.sby``     pe pointer table: one-hot pointers, own copy   Unbounded (1-induction),
+                after a stage operation, equal to a reference  L_MAX = 2 and 4
+                of the slot that wrote each copy
+``list.sby``    list: active slots min(2^i, L_job), distinct   Unbounded (1-induction),
+                survivors with active parents, survivor        L_MAX = 2 in CI, 4 in
+                metrics, survivor set equal to a reference     ``make polar-formal``
+                ranking
+``packer.sby``  Output beat held until taken, no source beat   Unbounded (1-induction
+                during a flush, an open packet closed          and PDR)
+``bank.sby``    ingress: channel-bank writes only to the       Bounded, depth 24 (several
+                loading job's bank, never to a bank a loaded   whole jobs of N = 32)
+                job still holds
+==============  =============================================  ==========================
+
+6. Mutants
 ==========
 
 ``dv/mutants/polar_mutants.csv`` holds 30 deliberate test bugs, 15 in control
 logic and 15 in the datapath, drawn once by
-``python3 dv/mutants/draw.py --block polar`` across the units and committed
-before any run. ``make polar-mutants`` applies each to a copy of the RTL and
-runs the test named in its row. The table records each outcome.
+``python3 dv/mutants/draw.py --block polar --seed dziggetai-polar-mutants-1``
+across the units and committed before any run. ``make polar-mutants``
+applies each to a copy of the RTL and runs the test named in its row, and the
+table records each outcome. The first run left six survivors. Three were
+killed by checks added to the bound checkers, which require construct to take
+a descriptor and sched to start a job or pass a status-only job in the first
+cycle it can (M03, M26, M27). Two were proved equivalent from reset with the
+proofs of ``dv/mutants/proofs.txt`` (M11, M22). One is waived as equivalent
+with its reason in the table (M23), and the sched checker asserts the premise
+of that reason in every cycle of every test.
