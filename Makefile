@@ -278,7 +278,9 @@ POLAR_RUN_ARGS    = --known $(POLAR_KNOWN) --jobs $(JOBS) --sim '$(SIM_TEMPLATE)
 .PHONY: polar-ci polar-lint polar-test polar-table polar-test-model polar-test-units \
         polar-test-top polar-elab polar-mutants polar-accuracy polar-accuracy-quick polar-coverage
 
-polar-ci: polar-lint polar-test polar-elab polar-formal-ci polar-coverage polar-mutants
+# one after another, beside the other blocks' checks in make ci
+polar-ci:
+	$(MAKE) -j1 polar-lint polar-test polar-elab polar-formal-ci polar-coverage polar-mutants
 
 polar-lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module dzg_polar -f $(POLAR_RTL_F) -f $(MACRO_F)
