@@ -177,13 +177,17 @@ module dzg_polar_release_formal
 
   int sva_failures = 0;
   int traces = 0;
+  int halves = 0;
 
   function automatic void sva_fail(input string name);
     sva_failures++;
     $error("%m: %s failed", name);
   endfunction
 
-  always_ff @(posedge clk) if (rst_n && tbuf_free) traces <= traces + 1;
+  always_ff @(posedge clk) begin
+    if (rst_n && tbuf_free) traces <= traces + 1;
+    if (rst_n && half_free) halves <= halves + 1;
+  end
 
   a_trace_bound :
   assert property (@(posedge clk) disable iff (!rst_n) trace_bound_ok)

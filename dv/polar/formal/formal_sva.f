@@ -2,6 +2,11 @@
 +define+DZG_POLAR_LMAX=4
 +define+DZG_POLAR_P=4
 rtl/dzg_polar_pkg.sv
+rtl/dzg_polar_table.sv
+rtl/dzg_polar_construct_rom.sv
+rtl/dzg_polar_construct_build.sv
+rtl/dzg_polar_construct_map.sv
+rtl/dzg_polar_construct.sv
 dv/macros/fakeram7_64x25.sv
 rtl/dzg_ram_sp.sv
 rtl/dzg_polar_tb_ram.sv
@@ -27,4 +32,6 @@ dv/polar/formal/dzg_polar_walk_formal.sv
 dv/polar/formal/dzg_polar_order_formal.sv
 dv/polar/formal/dzg_polar_list_formal.sv
 dv/polar/formal/dzg_polar_bank_formal.sv
+dv/polar/formal/dzg_polar_construct_formal.sv
+dv/polar/formal/dzg_polar_release_formal.sv
 dv/polar/formal/tb_polar_formal_sva.sv

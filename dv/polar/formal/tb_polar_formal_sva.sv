@@ -353,6 +353,87 @@ module tb;
   end
 
   // ===========================================================================
+  // Construct harness
+  // ===========================================================================
+
+  logic        construct_desc_valid;
+  polar_desc_t construct_desc;
+  logic        construct_job_ready;
+  logic        construct_release;
+
+  dzg_polar_construct_formal u_construct (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .free_desc_valid(construct_desc_valid),
+      .free_desc      (construct_desc),
+      .free_job_ready (construct_job_ready),
+      .free_release   (construct_release)
+  );
+
+  logic construct_took;
+
+  always @(posedge clk) construct_took <= u_construct.desc_take;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      construct_desc_valid <= 1'b0;
+    end else if (construct_took || !construct_desc_valid) begin
+      construct_desc_valid <= chance(50);
+      construct_desc       <= draw_job(1'($urandom), '0, 1);
+    end
+    construct_job_ready <= chance(40);
+    construct_release   <= chance(15);
+  end
+
+  // ===========================================================================
+  // Release harness, output always ready
+  // ===========================================================================
+
+  logic                    release_job_valid;
+  polar_desc_t             release_job;
+  leaf_type_e              release_leaf_type;
+  logic                    release_rate0;
+  logic                    release_load_valid;
+  logic       [ERR_W-1:0]  release_load_err;
+  logic       [SLOT_W-1:0] release_result_slot;
+  logic     [TB_ROW_W-1:0] release_row_data;
+
+  dzg_polar_release_formal u_release (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_job_valid  (release_job_valid),
+      .free_job        (release_job),
+      .free_leaf_type  (release_leaf_type),
+      .free_rate0      (release_rate0),
+      .free_load_valid (release_load_valid),
+      .free_load_err   (release_load_err),
+      .free_result_slot(release_result_slot),
+      .free_row_data   (release_row_data)
+  );
+
+  logic release_took;
+
+  always @(posedge clk) release_took <= u_release.u_order.head_take;
+
+  always @(negedge clk) begin
+    logic [ERR_W-1:0] load_err;
+    if (!rst_n) begin
+      release_job_valid <= 1'b0;
+    end else if (release_took || !release_job_valid) begin
+      release_job_valid <= chance(40);
+      release_job       <= draw_job(u_release.u_order.bank_next_q, u_release.u_order.map_next_q, 1);
+    end
+    load_err             = chance(70) ? ERR_NONE : load_errs[$urandom_range(1, 2)];
+    release_load_err    <= load_err;
+    release_load_valid  <= ((u_release.u_order.banks_held_q < 4'd2) || (load_err == ERR_SHORT))
+                           && (u_release.u_order.loads_ahead_q < 4'(DESC_DEPTH + MAPS)) && chance(30);
+    release_leaf_type   <= leaf_type_e'($urandom_range(2));
+    release_rate0       <= chance(30);
+    release_result_slot <= SLOT_W'($urandom);
+    release_row_data    <= TB_ROW_W'($urandom);
+  end
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -364,7 +445,17 @@ module tb;
     repeat (CYCLES) @(posedge clk);
 
     errors += u_packer.sva_failures + u_ptr.sva_failures + u_walk.sva_failures
-              + u_order.sva_failures + u_list.sva_failures + u_bank.sva_failures;
+              + u_order.sva_failures + u_list.sva_failures + u_bank.sva_failures
+              + u_construct.sva_failures + u_release.sva_failures + u_release.u_order.sva_failures;
+    if (u_construct.builds < MIN_JOBS) begin
+      $error("construct harness: %0d builds, below %0d", u_construct.builds, MIN_JOBS);
+      errors++;
+    end
+    if ((u_release.traces < MIN_DECODED) || (u_release.halves < MIN_DECODED)) begin
+      $error("release harness: %0d traceback frees, %0d payload half frees, below %0d",
+             u_release.traces, u_release.halves, MIN_DECODED);
+      errors++;
+    end
     if (u_bank.loads < MIN_JOBS) begin
       $error("bank harness: %0d loads, below %0d", u_bank.loads, MIN_JOBS);
       errors++;
@@ -384,6 +475,8 @@ module tb;
     end
     $display("walk jobs %0d, order status beats %0d (%0d decoded), list commits %0d, loads %0d",
              u_walk.jobs_ended, u_order.statuses, u_order.decoded, u_list.commits, u_bank.loads);
+    $display("construct builds %0d, release traceback frees %0d, payload half frees %0d",
+             u_construct.builds, u_release.traces, u_release.halves);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
