@@ -331,10 +331,11 @@ POLAR_FORMAL_SVA_F := dv/polar/formal/formal_sva.f
 
 .PHONY: polar-formal polar-formal-ci polar-formal-sva
 
-# every proof and the cover, about fifteen minutes
+# every proof and the cover, about twenty-five minutes
 polar-formal: polar-formal-ci
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/walk dv/polar/formal/walk.sby cover
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/list dv/polar/formal/list.sby l4
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/decode_free dv/polar/formal/decode_free.sby prove
 
 # the harness properties in simulation, the inductions and the bank check, about three minutes
 polar-formal-ci: polar-formal-sva
@@ -344,6 +345,8 @@ polar-formal-ci: polar-formal-sva
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/walk dv/polar/formal/walk.sby prove
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/list dv/polar/formal/list.sby l2
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/bank dv/polar/formal/bank.sby bmc
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/construct dv/polar/formal/construct.sby prove
+	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/release dv/polar/formal/release.sby prove
 
 polar-formal-sva: SIM_CACHE = $(POLAR_FORMAL_BUILD)/sim-cache
 polar-formal-sva:

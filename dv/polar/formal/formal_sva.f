@@ -34,4 +34,5 @@ dv/polar/formal/dzg_polar_list_formal.sv
 dv/polar/formal/dzg_polar_bank_formal.sv
 dv/polar/formal/dzg_polar_construct_formal.sv
 dv/polar/formal/dzg_polar_release_formal.sv
+dv/polar/formal/dzg_polar_decode_free_formal.sv
 dv/polar/formal/tb_polar_formal_sva.sv

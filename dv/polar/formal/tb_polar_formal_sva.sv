@@ -434,6 +434,53 @@ module tb;
   end
 
   // ===========================================================================
+  // Decode free harness
+  // ===========================================================================
+
+  logic                    decode_job_valid;
+  polar_desc_t             decode_job;
+  leaf_type_e [N_MAX-1:0]  decode_map;
+  logic                    decode_load_valid;
+  logic       [ERR_W-1:0]  decode_load_err;
+  logic                    decode_token_ready;
+  logic                    decode_tbuf_free;
+
+  dzg_polar_decode_free_formal u_decode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_job_valid  (decode_job_valid),
+      .free_job        (decode_job),
+      .free_map        (decode_map),
+      .free_load_valid (decode_load_valid),
+      .free_load_err   (decode_load_err),
+      .free_token_ready(decode_token_ready),
+      .free_tbuf_free  (decode_tbuf_free)
+  );
+
+  logic decode_took;
+
+  always @(posedge clk) decode_took <= u_decode.u_walk.head_take;
+
+  always @(negedge clk) begin
+    polar_desc_t      job;
+    logic [ERR_W-1:0] load_err;
+    if (!rst_n) begin
+      decode_job_valid <= 1'b0;
+    end else if (decode_took || !decode_job_valid) begin
+      job = draw_job(u_decode.u_walk.bank_next_q, u_decode.u_walk.map_next_q, 1);
+      decode_job_valid <= chance(40);
+      decode_job       <= job;
+      decode_map       <= draw_map(job);
+    end
+    load_err            = chance(70) ? ERR_NONE : load_errs[$urandom_range(1, 2)];
+    decode_load_err    <= load_err;
+    decode_load_valid  <= ((u_decode.u_walk.banks_held_q < 4'd2) || (load_err == ERR_SHORT))
+                          && (u_decode.u_walk.loads_ahead_q < 4'(DESC_DEPTH + MAPS)) && chance(30);
+    decode_token_ready <= chance(70);
+    decode_tbuf_free   <= chance(30);
+  end
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -446,7 +493,12 @@ module tb;
 
     errors += u_packer.sva_failures + u_ptr.sva_failures + u_walk.sva_failures
               + u_order.sva_failures + u_list.sva_failures + u_bank.sva_failures
-              + u_construct.sva_failures + u_release.sva_failures + u_release.u_order.sva_failures;
+              + u_construct.sva_failures + u_release.sva_failures + u_release.u_order.sva_failures
+              + u_decode.sva_failures + u_decode.u_walk.sva_failures;
+    if (u_decode.frees < MIN_JOBS) begin
+      $error("decode free harness: %0d frees, below %0d", u_decode.frees, MIN_JOBS);
+      errors++;
+    end
     if (u_construct.builds < MIN_JOBS) begin
       $error("construct harness: %0d builds, below %0d", u_construct.builds, MIN_JOBS);
       errors++;
@@ -475,8 +527,8 @@ module tb;
     end
     $display("walk jobs %0d, order status beats %0d (%0d decoded), list commits %0d, loads %0d",
              u_walk.jobs_ended, u_order.statuses, u_order.decoded, u_list.commits, u_bank.loads);
-    $display("construct builds %0d, release traceback frees %0d, payload half frees %0d",
-             u_construct.builds, u_release.traces, u_release.halves);
+    $display("construct builds %0d, release traceback frees %0d, payload half frees %0d, decode frees %0d",
+             u_construct.builds, u_release.traces, u_release.halves, u_decode.frees);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
