@@ -8,7 +8,8 @@
 #
 # prove: a traceback buffer is freed K + 2 cycles after its trace start and
 # a payload half ceil(A / 64) cycles after its first payload beat, and no
-# counter goes past that, with the release helpers, by 1-induction.
+# counter goes past that, with the release helpers, by 1-induction (about
+# 20 s).
 
 [tasks]
 prove
