@@ -337,7 +337,7 @@ polar-formal: polar-formal-ci
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/list dv/polar/formal/list.sby l4
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/decode_free dv/polar/formal/decode_free.sby prove
 
-# the harness properties in simulation, the inductions and the bank check, about three minutes
+# the harness properties in simulation, the inductions and the bank check, under three minutes
 polar-formal-ci: polar-formal-sva
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/packer dv/polar/formal/packer.sby prove pdr
 	$(FORMAL_SBY) --prefix $(POLAR_FORMAL_BUILD)/ptr dv/polar/formal/ptr.sby l2 l4
