@@ -231,33 +231,44 @@ concurrent SVA and run in Poppy by the simulation harness
 ``dv/polar/formal/tb_polar_formal_sva.sv``, which drives every harness at
 random for 20,000 cycles. The following table lists the proofs.
 
-==============  =============================================  ==========================
-Proof           Properties                                     Result
-==============  =============================================  ==========================
-``order.sby``   sched and egress: status beats in job order    Unbounded (1-induction),
-                with their tags, codes, list sizes and result  L_MAX = 2 and 4
-                records, one payload beat per decoded job,
-                traceback buffers not written while egress
-                holds them
-``walk.sby``    sched: every leaf visited or skipped once in   Unbounded (1-induction),
-                increasing order, rate-0 operations exactly    L_MAX = 2
-                at all-frozen nodes, two idle cycles after an
-                information leaf, K and n_PC leaves per job,
-                decode time of the cost table, banks, maps
-                and traceback buffers in job order
-``ptr.sby``     pe pointer table: one-hot pointers, own copy   Unbounded (1-induction),
-                after a stage operation, equal to a reference  L_MAX = 2 and 4
-                of the slot that wrote each copy
-``list.sby``    list: active slots min(2^i, L_job), distinct   Unbounded (1-induction),
-                survivors with active parents, survivor        L_MAX = 2 in CI, 4 in
-                metrics, survivor set equal to a reference     ``make polar-formal``
-                ranking
-``packer.sby``  Output beat held until taken, no source beat   Unbounded (1-induction
-                during a flush, an open packet closed          and PDR)
-``bank.sby``    ingress: channel-bank writes only to the       Bounded, depth 24 (several
-                loading job's bank, never to a bank a loaded   whole jobs of N = 32)
-                job still holds
-==============  =============================================  ==========================
+=================  =============================================  ==========================
+Proof              Properties                                     Result
+=================  =============================================  ==========================
+``order.sby``      sched and egress: status beats in job order    Unbounded (1-induction),
+                   with their tags, codes, list sizes and result  L_MAX = 2 and 4
+                   records, one payload beat per decoded job,
+                   traceback buffers not written while egress
+                   holds them
+``walk.sby``       sched: every leaf visited or skipped once in   Unbounded (1-induction),
+                   increasing order, rate-0 operations exactly    L_MAX = 2
+                   at all-frozen nodes, two idle cycles after an
+                   information leaf, K and n_PC leaves per job,
+                   decode time of the cost table, banks, maps
+                   and traceback buffers in job order
+``ptr.sby``        pe pointer table: one-hot pointers, own copy   Unbounded (1-induction),
+                   after a stage operation, equal to a reference  L_MAX = 2 and 4
+                   of the slot that wrote each copy
+``list.sby``       list: active slots min(2^i, L_job), distinct   Unbounded (1-induction),
+                   survivors with active parents, survivor        L_MAX = 2 in CI, 4 in
+                   metrics, survivor set equal to a reference     ``make polar-formal``
+                   ranking
+``packer.sby``     Output beat held until taken, no source beat   Unbounded (1-induction
+                   during a flush, an open packet closed          and PDR)
+``bank.sby``       ingress: channel-bank writes only to the       Bounded, depth 24 (several
+                   loading job's bank, never to a bank a loaded   whole jobs of N = 32)
+                   job still holds
+``construct.sby``  construct: a map written only while it is      Unbounded (1-induction),
+                   built, never while sched owns it, allocated    L_MAX = 2
+                   again only after its free, round robin in job
+                   order, descriptors in order
+``release.sby``    sched and egress with the output ready: a      Unbounded (1-induction),
+                   traceback buffer freed K + 2 cycles after its  L_MAX = 2
+                   trace starts, a payload half ceil(A/64)
+                   cycles after its first payload beat
+``decode_free``    sched: the bank and map of a decoded job       Unbounded (1-induction),
+``.sby``           freed no later than D cycles after its decode  L_MAX = 2, in
+                   starts                                         ``make polar-formal`` only
+=================  =============================================  ==========================
 
 6. Mutants
 ==========
