@@ -1,19 +1,20 @@
 # Dziggetai-TDEC
 
-Dziggetai-TDEC holds two channel decoders for a multi-mode 4G/5G small-cell
-and O-RAN baseband SoC, each usable alone: the LTE turbo decoder `dzg_tdec`
-and the 5G NR LDPC decoder `dzg_ldpc`. Both take jobs on a 128-bit
-AXI4-Stream port, return hard bits and a status beat on a 64-bit AXI4-Stream
-port, and have a 32-bit AXI4-Lite register port. The design is hand-written
-SystemVerilog for one 384 MHz clock in ASAP7.
+Dziggetai-TDEC holds three channel decoders for a multi-mode 4G/5G small-cell
+and O-RAN baseband SoC, each usable alone: the LTE turbo decoder `dzg_tdec`,
+the 5G NR LDPC decoder `dzg_ldpc` and the NR polar decoder of uplink control
+information `dzg_polar`. Each takes jobs on a 128-bit AXI4-Stream port,
+returns decoded bits and a status beat on a 64-bit AXI4-Stream port, and has
+a 32-bit AXI4-Lite register port. The design is hand-written SystemVerilog for
+one 384 MHz clock in ASAP7.
 
-The test command is `make ci`, which runs the checks of both blocks (the
-turbo decoder's under Running below, the LDPC decoder's as `ldpc-ci`). The
-turbo decoder's addressing proof, which is single-threaded and the longest
-step, runs beside the other checks, which run one after another. On a clean
-clone `.ci/run` of both blocks took 873 seconds on 8 cores while other runs
-loaded the machine. The addressing proof ran for 13 minutes of them, and the
-LDPC decoder's checks for about 6. The tools
+The test command is `make ci`, which runs the checks of the three blocks (the
+turbo decoder's under Running below, the LDPC decoder's as `ldpc-ci` and the
+polar decoder's as `polar-ci`). The turbo decoder's addressing proof, which
+is single-threaded and the longest step, and the polar decoder's checks run
+beside the other checks, which run one after another. On a clean clone
+`.ci/run` of the three blocks took 2,022 seconds on 8 cores while other runs
+loaded the machine. The tools
 behind each step, and their versions, are listed in `tools/README.rst`, and
 their command lines live in `tools/`.
 
@@ -339,3 +340,164 @@ netlist.
   per-iteration bound. No better order was found.
 - The gate-level test runs one mix on one seed, without the unit checkers
   and the testbench's unit probes, whose nets are not in the netlist.
+
+## Polar decoder
+
+`dzg_polar` is a CRC-aided successive-cancellation list decoder for the
+polar-coded uplink control information of NR (PUCCH and PUSCH, 3GPP TS
+38.212, clauses 5.3.1, 5.4.1 and 6.3.1). A job names its payload A (12 to
+1,012 bits), its rate-matched length E (up to 8,192) and a list size of 1, 2,
+4 or 8, and the block derives the CRC (CRC6 with three parity-check bits, or
+CRC11), the code length N (32 to 1,024), the rate-matching mode and the
+frozen, information and parity-check positions as the standard does. A tree
+walker issues one operation per cycle to eight paths in lock step, each with
+32 processing elements for the large stages and elements of its own for each
+small stage. Path copies are lazy for the stage LLRs, through a one-hot
+pointer table, and eager for the partial sums and the path registers.
+Rate-0 nodes are not descended. The chosen path is the best one whose CRC
+passes, and its absolute metric is reported for the detection of
+discontinuous transmission.
+
+The block is built and tested end to end at its final microarchitecture, and
+the throughput, latency, input-rate and accuracy targets are met. The layout
+at L_MAX = 4, its equivalence check and the gate-level test are not yet run,
+and the block has not been released. The measured results and the known
+issues follow.
+
+```
+            header, LLRs                 descriptors
+  s_axis --> ingress --------------------------> construct
+   128 b       |  checks, parameters,             |  reliability tables,
+               |  saturation, forcing             |  two passes, 3 maps
+               v                                  v
+             chmem ---- root rows ----+        sched (tree walk, rate-0
+             2 banks x 2 halves       |          skips, job start and end)
+                                      v           | operation
+                              +------------+      |
+                psum -- beta->| pe x 8     |<-----+-----> list
+                 ^            | 63 + 32 PE,|   leaf LLRs,  | metrics, CRC, PC,
+                 |  updates   | pointers,  |-- penalties ->| selection, slots,
+                 +------------| stages     |<-- forks -----| choice
+                              +------------+               |
+                                                           | rows, result
+                                                           v
+  m_axis <--------------------------------------------- egress
+   64 b          3 traceback buffers, traceback, 2 payload halves, packer
+
+  s_axil <--> regs (identification, control, soft reset, counters)
+```
+
+### Features
+
+- Every legal (A, E) of a UCI code block: CRC6 with three parity-check bits
+  (n_PC^wm of 0 or 1) or CRC11, N of 32 to 1,024, repetition, puncturing and
+  shortening, with the construction and the arithmetic fixed to the bit in
+  the interface specification.
+- List size 1, 2, 4 or 8 per job, with a stated tie rule and slot
+  assignment, absolute path metrics of 16 bits, the rank of the chosen path
+  and its CRC verdict in every status beat.
+- Reliability order of every code length in a constant table generated by
+  `rtl/gen/dzg_polar_table_gen.py` from the standard's tables in
+  `dv/tests/fixtures/nr_polar_tables.txt`; construction in two streaming
+  passes of eight entries a cycle, within N/4 + 5 cycles.
+- A job pipeline of two channel banks, three map buffers, three traceback
+  buffers with result records and two payload halves, allocated and freed in
+  job order, so a job loads and is constructed while earlier ones decode and
+  is traced back and sent while later ones decode.
+- Header and length checks with error codes, jobs in order with their tags,
+  and a per-beat soft-reset rule on the output.
+- AXI4-Lite registers with soft reset, sticky error status and job, error,
+  abort and CRC-failure counters. The C register header is
+  `sw/dzg_polar_regs.h`. The register front end `dzg_axil_slave` and the
+  output beat register `dzg_beat_packer` are generic leaves.
+
+### Documents
+
+| Document | Content |
+|---|---|
+| `doc/polar_interface.rst` | Ports, formats, code construction, decoding arithmetic, decode time, registers, errors, resets |
+| `doc/polar_architecture.rst` | Units, job flow, decoder pipeline and unit interfaces, memories, accuracy study |
+| `doc/polar_design_review.rst` | Review findings and the tests that cover them |
+| `doc/polar_verification_plan.rst` | Model, testbenches, tests, assertions, mutants |
+
+### Running
+
+`make polar-ci` runs `polar-lint`, `polar-test`, `polar-elab`,
+`polar-formal-ci`, `polar-coverage` and `polar-mutants`, and `make ci` runs
+it beside the other two blocks. The other targets run outside CI. `ONLY="name ..."` runs a subset
+of `polar-test-top` or `polar-test-units`.
+
+| Target | What it runs |
+|---|---|
+| `make polar-lint` | Verilator `-Wall` and slang on the L_MAX = 8 and 4 builds |
+| `make polar-test` | Table check, model self-checks, unit testbenches and top-level tests |
+| `make polar-elab` | Elaboration with latch, loop and driver checks on both builds |
+| `make polar-coverage` | Line, branch and cover-point coverage in Verilator |
+| `make polar-formal-ci`, `make polar-formal` | The proofs of the verification plan, section 5 |
+| `make polar-mutants` | The 30 mutants of `dv/mutants/polar_mutants.csv` against their tests |
+| `make polar-accuracy` | The accuracy study of the reference model |
+| `make polar-synth` | Synthesis and timing at full size |
+| `make polar-synth-pe`, `make polar-synth-list` | Synthesis of the pe and list units alone |
+
+### Measured results
+
+The following table lists the measured figures against the block's targets.
+Every figure was measured on the RTL of this landing with the make target
+named.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| A = 501, E = 1,024, list 8, back to back, output ready 50% | 3,072 cycles per block | 2,389.7 cycles per block on average, 2,394 at most | `make polar-test-top` (`tput_a501`) |
+| A = 19, E = 64, list 8, same conditions | 192 cycles per block | 137.2 on average, 140 at most | `make polar-test-top` (`tput_a19`) |
+| A = 501 E = 1,024 list 8 alternating with A = 12 E = 32 list 1, same conditions | 3,264 cycles per pair | 2,479.7 on average, 2,483 at most | `make polar-test-top` (`tput_alt`) |
+| Latency, A = 501, E = 1,024, list 8, alone, output always ready | 4,096 cycles | 3,185 cycles from header to status | `make polar-test-top` (`latency`) |
+| Input rate, every N from 32 to 1,024 | one beat per cycle while a bank is free | 1.00 beat per cycle at every N | `make polar-test-top` (`input_rate`) |
+| Quantization loss at 10% BLER, list 8, four points | 0.1 dB | 0.01 to 0.02 dB | `make polar-accuracy` |
+| Loss to exact CA-SCL at 10% BLER, A = 501 E = 1,024 and A = 200 E = 400 | 0.2 dB | 0.04 dB at both | `make polar-accuracy` |
+| RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make polar-test-top` (`accuracy40`) |
+| Synthesis, full size (L_MAX = 8, P = 32), slow corner, 384 MHz | no negative slack | 505,174 cells and 12 macros, +5 ps with the layout estimate, +122.0 ps with ideal clocks | `make polar-synth` |
+| Line and branch coverage of the RTL | 90% | 100% of 1,542 lines and 518 branches after 4 listed exclusions, 49 of 49 plan cover points | `make polar-coverage` |
+| Job order and tags, leaf walk, stage pointers, active slots and survivors, output hold, formal at N_MAX = 32 | proved, or a stated depth that carries a whole job | unbounded by induction (list at L_MAX = 2 in CI and 4 in the full run) | `make polar-formal` |
+| Map buffer ownership in construct, traceback buffer, payload half, bank and map freed within their bounds, formal at N_MAX = 32 | proved | unbounded by induction (K + 2, ceil(A/64) and D cycles) | `make polar-formal` |
+| Channel bank ownership, formal at N_MAX = 32 | proved, or a stated depth that carries a whole job | bounded at depth 24, several whole jobs | `make polar-formal` |
+| Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 27 killed, 2 proved equivalent, 1 waived as equivalent (M23) | `make polar-mutants` |
+
+The cycles per block equal the decode time of the interface specification's
+cost table (2,391 cycles at A = 501, E = 1,024, 137 at A = 19, E = 64), which
+the reference model computes for every job and the sched checker asserts.
+The accuracy study and the sweep that chose the 5-bit channel and 7-bit stage
+widths are in the architecture, section 5.
+
+### What was run
+
+The following were run on the RTL of this landing: `make polar-ci` (in
+`.ci/run` on a clean clone), both unit-alone synthesis runs,
+`make polar-synth` and `make polar-accuracy`. Every task of
+`make polar-formal` was run and passed, though not as one run of the target. The layout at L_MAX = 4, its equivalence check and the
+gate-level test have not been run yet.
+
+### Known issues
+
+- Not yet built or run: the layout at L_MAX = 4 (`rtl/dzg_polar_l4.f`), the
+  equivalence check of its routed netlist, the gate-level test and the reset
+  check from an unknown state. The block is therefore not released.
+- Timing margin is small. The whole block meets 2,604 ps with +5 ps by the
+  layout estimate (synthesis trades spare time for area) and +122.0 ps with
+  ideal clocks. pe alone, with a fifth of the period budgeted on each port,
+  meets it with 0 ps and +2.2 ps. The latest path of the block runs from the
+  list's survivor registers through the slot assignment into the partial sums.
+- The coverage run in Verilator builds neither the bound checkers nor the
+  sched, pe, egress, ingress and register unit testbenches, for the
+  simulator limits given in the verification plan, section 4. They run in
+  every Poppy run of `make polar-test`.
+- Formal gaps: the channel-bank ownership property is bounded at depth 24,
+  the bound on the frees of a length-error job's bank and map is not proved
+  (the bound checkers check it in simulation), soft reset is not part of the
+  order proof, and the data paths (payload bit values, psum, the pe LLR path,
+  chmem, regs) are left to simulation. The proofs run at N_MAX = 32, P = 4
+  and L_MAX = 2 or 4.
+- Mutant M23 is waived as equivalent: the changed default of the partial-sum
+  read is selected only for a stage that sched never issues, which the sched
+  checker asserts in every cycle.
+- The decoder waits when eleven status-only jobs wait for a stalled output,
+  as the interface specification, section 8.2, states.
