@@ -241,10 +241,10 @@ The following table gives the memories at N_MAX = 1,024, L_MAX = 8 and P = 32.
 ==========================  ===============================  ==================
 Memory                      Shape                            Kind
 ==========================  ===============================  ==================
-Channel LLRs                2 banks x 2 halves x 512 x 6     Flops, write
+Channel LLRs                2 banks x 2 halves x 512 x 5     Flops, write
                                                              enable per beat
-Stage LLRs, stages 5 to 9   8 copies x 31 rows x 256         Flops
-Stage LLRs, stages 1 to 4   8 copies x 30 x 8                Flops
+Stage LLRs, stages 5 to 9   8 copies x 31 rows x 224         Flops
+Stage LLRs, stages 1 to 4   8 copies x 30 x 7                Flops
 Pointer table               8 slots x 9 stages x 8, one-hot  Flops
 Partial sums                8 slots x 1,023                  Flops
 Maps                        3 x (1,024 x 2 + 1,022)          Flops

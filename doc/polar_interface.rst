@@ -254,6 +254,65 @@ CRC11   11  0x621
 The PC bits and the codeword follow the encoding loop of clause 5.3.1.2 and
 d = u G_N, where G_N is the n-th Kronecker power of [[1, 0], [1, 1]].
 
+3.6 Worked examples
+-------------------
+
+The following table gives the derived parameters of five jobs: one for each
+rate-matching case, puncturing on both sides of E = 3N/4, and one with the
+extra parity-check bit. D is the decode time of section 4.6 with P = 32.
+
+====  ====  ====  ====  ====  =======  ==========  ====  ====
+A     E     N     K     n_PC  n_PC^wm  Mode        T     D
+====  ====  ====  ====  ====  =======  ==========  ====  ====
+12    72    64    18    3     0        repetition  --    107
+24    100   128   35    0     0        puncturing  46    193
+12    44    64    18    3     0        puncturing  25    107
+20    44    64    31    0     0        shortening  --    145
+16    240   256   22    3     1        puncturing  72    161
+====  ====  ====  ====  ====  =======  ==========  ====  ====
+
+The position sets of these jobs are given in the following table. Positions
+are codeword indices, and Q_F,tmp is the set frozen by rate matching.
+
+=========  =============================  ===========================================  ==============
+A, E       Q_F,tmp                        Information positions                        PC positions
+=========  =============================  ===========================================  ==============
+12, 72     none                           29 to 31, 43, 45 to 47, 51, 53 to 55,        27, 39, 56
+                                          57 to 63
+24, 100    0 to 45                        47, 55, 59, 61 to 63, 79, 87, 91 to 95,      none
+                                          103, 106 to 111, 113 to 127
+12, 44     0 to 24, 32, 33                29 to 31, 43, 45 to 47, 51, 53 to 55,        27, 39, 56
+                                          57 to 63
+20, 44     30, 31, 46 to 63               7, 11 to 15, 18 to 29, 33 to 45              none
+16, 240    0 to 71                        127, 190, 191, 221 to 223, 231, 235,         215, 219, 248
+                                          237 to 239, 243, 245 to 247, 249 to 255
+=========  =============================  ===========================================  ==============
+
+The cases are derived as follows.
+
+* A = 12, E = 72. N = 64 because 8E = 576 <= 9 x 2^6 and 16K = 288 < 9E.
+  Since E > N, the first E - N = 8 interleaved bits y_0 to y_7 are sent twice
+  and their two LLRs are added upstream. No position is frozen by rate
+  matching.
+* A = 24, E = 100. 16K = 560 <= 7E = 700 gives puncturing, and 4E = 400 >=
+  3N = 384 gives T = ceil(96 - 50) = 46. The punctured bits n = 0 to 27 are
+  the positions 0 to 27, all inside 0 to T - 1 = 45.
+* A = 12, E = 44. 4E = 176 < 3N = 192 gives T = ceil(36 - 11) = 25. The
+  punctured bits n = 0 to N - E - 1 = 19 are the positions 0 to 17 and, from
+  P(9) = 16, the positions J(18) = 32 and J(19) = 33. Both lie above T - 1
+  = 24, so a loop that stops one short, or a low range that ends one short,
+  gives a different code.
+* A = 20, E = 44. 16K = 496 > 7E = 308 gives shortening. The shortened bits
+  n = 44 to 63 are the positions 30 and 31 (from P(22) = 15), 46 and 47 (from
+  P(23) = 23) and 48 to 63.
+* A = 16, E = 240. E - K + 3 = 221 > 192 gives n_PC^wm = 1. Q_I holds 25
+  positions, which in ascending reliability begin 215, 219, 231, 248, 190.
+  The two least reliable, 215 and 219, are PC positions. The K = 22 most
+  reliable begin at 248, which has five ones (row weight 32), fewer than any
+  other of them, so 248 is the third PC position. Position 231 is neither
+  among the two least reliable nor among the K most reliable, and carries an
+  information bit.
+
 4. Decoding
 ===========
 
