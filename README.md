@@ -418,7 +418,7 @@ issues follow.
 | `doc/polar_interface.rst` | Ports, formats, code construction, decoding arithmetic, decode time, registers, errors, resets |
 | `doc/polar_architecture.rst` | Units, job flow, decoder pipeline and unit interfaces, memories, accuracy study |
 | `doc/polar_design_review.rst` | Review findings and the tests that cover them |
-| `doc/polar_verification_plan.rst` | Model, testbenches, tests, assertions, mutants |
+| `doc/polar_verification_plan.rst` | Model, testbenches, tests, assertions, coverage, formal proofs, mutants |
 
 ### Running
 
