@@ -13,8 +13,8 @@ turbo decoder's under Running below, the LDPC decoder's as `ldpc-ci` and the
 polar decoder's as `polar-ci`). The turbo decoder's addressing proof, which
 is single-threaded and the longest step, and the polar decoder's checks run
 beside the other checks, which run one after another. On a clean clone
-`.ci/run` of the three blocks took 2,022 seconds on 8 cores while other runs
-loaded the machine. The tools
+`.ci/run` of the three blocks took 1,855 seconds on 8 cores, and the polar
+decoder's checks ran for about 12.5 minutes of them. The tools
 behind each step, and their versions, are listed in `tools/README.rst`, and
 their command lines live in `tools/`.
 
