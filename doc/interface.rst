@@ -483,8 +483,9 @@ Offset       Name           Access  Reset       Description
                                                 bit 3 output in packet
 0x014        CRC_POLY_A     RW      0x00864CFB  Bits 23:0 polynomial A
 0x018        CRC_POLY_B     RW      0x00800063  Bits 23:0 polynomial B
-0x01C        ERR_STATUS     W1C     0x00000000  Bit e set when a job ends with
-                                                error code e, e = 1 to 11
+0x01C        ERR_STATUS     W1C     0x00000000  Bit e set when a status beat
+                                                with error code e is sent,
+                                                e = 1 to 11
 0x020        JOBS_IN        RO      0x00000000  Headers accepted
 0x024        JOBS_OUT       RO      0x00000000  Status beats sent
 0x028        JOBS_ERR       RO      0x00000000  Jobs rejected with codes 1 to 10
@@ -499,7 +500,14 @@ A polynomial register holds the coefficients of D^23 (bit 23) down to D^0
 the LTE CRC24A and CRC24B generators.
 
 The counters are 32 bits and wrap. Writing 1 to CTRL.clear_counters clears
-all five in the cycle after the write.
+all five in the cycle after the write. A job dropped by a soft reset without
+a status beat sets no ERR_STATUS bit.
+
+STATUS.busy is high while the decoder holds a job or has one ready to start,
+and low while a job only loads, waits for the output or is being sent.
+STATUS bit 2 is high while the input is inside a job, after its header and
+before its ``tlast``. STATUS bit 3 is high from the cycle after the first beat
+of a job is presented on the output until its status beat is accepted.
 
 A read or write of an offset not in the table answers SLVERR, and a read
 returns zero. A write to a read-only register answers OKAY and changes
@@ -545,15 +553,31 @@ carries the 16-bit K field of its header.
 Jobs leave in the order their headers were accepted, each with its own tag.
 Rejected and aborted jobs keep their place in that order.
 
-7.2 Concurrent requests
+7.2 Throughput
+--------------
+
+The input port takes one beat per cycle while a half of the LLR buffer is
+free, with two exceptions. A job that loads while the previous job decodes
+waits one cycle at its fourth beat, so K = 6,144 takes its 2,308 beats in
+2,309 cycles. At odd W the input also waits about one cycle in 90 beats
+(K = 5,704). The input rate at other K is not specified further.
+
+The next job loads while the current one decodes. Every job, a rejected one
+included, holds a hard-bit half until its status beat is sent, so output
+backpressure stalls decoding once two jobs of any kind wait for the output. With
+``m_axis_tready`` held low the block takes four jobs of any kind and then
+holds ``s_axis_tready`` low.
+
+7.3 Concurrent requests
 -----------------------
 
 The following rules settle requests that meet on one resource.
 
-* A polynomial register write and a header acceptance in the same cycle: the
-  header takes the value before the write. A header takes the polynomial in
-  force in the cycle it is accepted, and keeps it for both its in-loop check
-  and its status verdict, whatever is written later.
+* A polynomial register write and a header acceptance: a header accepted
+  before the cycle in which ``s_axil_bvalid`` of the write rises takes the
+  old polynomial, and a header accepted in that cycle or later takes the new
+  one, as for reads (section 1.4). A header keeps its polynomial for both its
+  in-loop check and its status verdict, whatever is written later.
 * An AXI4-Lite write and a read of the same register: the read returns the
   value before the write when its address is accepted before
   ``s_axil_bvalid`` of the write rises, and the value after it otherwise
@@ -563,19 +587,37 @@ The following rules settle requests that meet on one resource.
 * ERR_STATUS: a set and a write-one-to-clear of the same bit in the same cycle
   leave the bit set.
 
-7.3 Reset
+7.4 Reset
 ---------
 
-While ``aresetn`` is low, and for two cycles after it rises, every port is in
-reset: ``s_axis_tready``, ``m_axis_tvalid``, ``s_axil_awready``,
-``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid``
-are low, and no transfer is accepted. Every register takes its reset value and
-every job in the block is lost.
+While ``aresetn`` is low every port is in reset: ``s_axis_tready``,
+``m_axis_tvalid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``s_axil_bvalid`` and ``s_axil_rvalid`` are low, and no transfer is accepted.
+Every register takes its reset value and every job in the block is lost.
 
 Writing 1 to CTRL.soft_reset holds the decoder in reset until 0 is written.
 The registers keep their contents and the register port works normally.
 During soft reset ``s_axis_tready`` is low. Jobs whose output has not started
 are dropped and counted in JOBS_ABORTED.
+
+The release of ``aresetn`` is synchronized to ``aclk``, and the decoder's own
+reset, which the soft reset also drives, is synchronized again behind it, so
+the register port leaves reset before the input port. The following table
+gives the first rising edge of ``aclk`` at which each port can take a
+transfer. After a block reset, edge 0 is the first rising edge that samples
+``aresetn`` high. After a soft reset, edge 0 is the edge that takes the CTRL
+write of 0 to soft_reset, that is the later of its address and data transfers.
+The ready signals are low at every earlier edge and high at the given edge, so
+a transfer presented before that edge is taken at it.
+
+==================  ===========  ==========
+Ready signal        Block reset  Soft reset
+==================  ===========  ==========
+``s_axil_awready``  Edge 3       Not reset
+``s_axil_wready``   Edge 3       Not reset
+``s_axil_arready``  Edge 3       Not reset
+``s_axis_tready``   Edge 5       Edge 5
+==================  ===========  ==========
 
 A soft reset keeps both streams framed, because their neighbours are not
 reset with the block.

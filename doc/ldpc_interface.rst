@@ -343,7 +343,10 @@ Offset       Name            Access  Reset       Description
 
 The counters are 32 bits and wrap. Writing 1 to CTRL.clear_counters clears
 all seven in the cycle after the write. STATUS.busy is high while any job is
-between its header and its status beat.
+between its header and its status beat. STATUS bit 2 is high while the input
+is inside a job, after its header and before its ``tlast``. STATUS bit 3 is
+high from the cycle after the first beat of a job is presented on the output
+until its status beat is accepted.
 
 A read or write of an offset not in the table answers SLVERR, and a read
 returns zero. A write to a read-only register answers OKAY and changes
@@ -395,9 +398,18 @@ Rejected and aborted jobs keep their place in that order.
 --------------
 
 The input port accepts one beat per cycle while a bank is free, for Z of 16
-and above, and one column of Z LLRs per cycle below 16. The next job loads
-while the current one decodes. Output backpressure does not stall decoding
-until two decoded jobs wait for the output.
+and above. For Z below 16 the LLRs are written one column of Z LLRs per
+cycle, so the LLR beats of a job take at least kb + M - 2 cycles, and the
+cycle of each beat is otherwise free. A job that follows one with Z below 16
+can wait until the last column of that job is written (a Z = 96 job behind a
+Z = 3 job waits 6 cycles after its first LLR beat). The next job loads while
+the current one decodes.
+
+Output backpressure does not stall decoding until two decoded jobs wait for
+the output. Rejected jobs that wait for the output also fill the block. With
+``m_axis_tready`` held low the block takes 18 rejected jobs and then holds
+``s_axis_tready`` low, with no decoded job waiting. With 1, 2 or 3 decoded jobs ahead it takes 16, 14 or 12 rejected
+jobs.
 
 7.3 Concurrent requests
 -----------------------
@@ -461,6 +473,6 @@ reset with the block.
   the job and iterations 0, crc_checked, crc_pass and converged 0. That job
   counts in JOBS_ABORTED.
 
-The soft reset takes effect at most three cycles after the write response of
-the CTRL write. A testbench must accept either outcome for a beat that is
+The soft reset takes effect at most three cycles after ``s_axil_bvalid`` of
+the CTRL write rises. A testbench must accept either outcome for a beat that is
 presented or accepted in those cycles.

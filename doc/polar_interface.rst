@@ -654,6 +654,6 @@ reset with the block.
 * Every job in the block whose status beat was not sent is counted once in
   JOBS_ABORTED, whether it is dropped or closed by an aborted status beat.
 
-The soft reset takes effect at most three cycles after the write response of
-the CTRL write. A testbench must accept either outcome for a beat that is
+The soft reset takes effect at most three cycles after ``s_axil_bvalid`` of
+the CTRL write rises. A testbench must accept either outcome for a beat that is
 presented or accepted in those cycles.

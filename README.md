@@ -67,7 +67,8 @@ known issues follow.
   half-iteration. Next-iteration initialization with a one-step acquisition
   serves the middle and the inner windows.
 - Ping-pong LLR buffer, so the next block loads while the current one decodes,
-  and two hard-bit halves, so output backpressure does not stall decoding.
+  and two hard-bit halves, so output backpressure stalls decoding only once
+  two jobs, decoded or rejected, wait for the output.
 - Early stop by in-loop CRC, by hard-decision agreement, or by either, and the
   output CRC verdict in every status beat.
 - Header and length checks with error codes, and rejected jobs answered in
@@ -230,7 +231,9 @@ and the known issues follow.
   its first edges follow the last edges of the previous job. The punctured
   columns are read as zero from a flag per bank instead of being loaded, so
   the input takes one beat per cycle at every lifting size from 16 up. Two
-  hard-bit halves, so output backpressure does not stall decoding.
+  hard-bit halves, so output backpressure does not stall decoding until two
+  decoded jobs wait for the output (or 18 rejected ones, fewer behind decoded
+  jobs, as the interface specification, section 7.2, gives).
 - CRC24A, CRC24B or CRC16 check of the output bits, header and length checks
   with error codes, jobs in order with their tags.
 - AXI4-Lite registers with soft reset, sticky error status and job,
