@@ -261,79 +261,98 @@ itself is not delayed.
 
 At K = 1,024 with 32 workers every segment is one 16-step window, so the
 accuracy loss sits at the 63 segment boundaries. The schedules below were
-modelled as options of the reference model. The mirror schedule is the
-specified decoder (interface specification, section 4.3) and the others are
-study schedules that are not built. A segment is up when it streams alpha from
-its start with windowed beta passes one window behind, and down when it
-streams beta from its end with windowed alpha passes popping betas from the
-LIFO. The schedules are:
+modelled as options of the reference model. The specified decoder is the
+mirror schedule with acquired stream starts (interface specification,
+sections 4.3 and 4.8), and the others are study schedules that are not built.
+A segment is up when it streams alpha from its start with windowed beta
+passes one window behind, and down when it streams beta from its end with
+windowed alpha passes popping betas from the LIFO. The schedules are:
 
-* mirror (specified): segment 0 down from the middle and segment 1 up from the
-  middle, so the worker boundaries start both windowed passes from the
-  neighbours' fresh stream ends of the same half-iteration.
+* mirror: segment 0 down from the middle and segment 1 up from the middle, so
+  the worker boundaries start both windowed passes from the neighbours' fresh
+  stream ends of the same half-iteration. The two streams still start at S0
+  from the previous iteration's alpha(S0) and beta(S0).
+* specified: the mirror schedule, where each stream start is also acquired by
+  a 6-step dummy pass over the first six steps that the other segment reads,
+  from the previous iteration's value six steps away. The acquired start
+  comes too late for the stream, so the first nine stream metrics are
+  recomputed from it into a side buffer, which the LLR unit reads in place of
+  the LIFO.
 * previous: both segments up, the schedule this block had before the mirror
   schedule.
-* acquisition at segment ends (L = 8): the previous schedule, where the next
-  segment runs an 8-step dummy backward pass over its own first 8 steps, from
-  its previous-iteration beta(8) inside the segment, and hands beta at its
-  start over in place of the stored value.
-* opposite: segment 0 up and segment 1 down, so the middle of every worker is
-  fresh instead.
-* alternating: opposite and mirror in turn, per decoder.
-* opposite, acquired stream starts (L, J): the stream start at a worker
-  boundary is acquired by an L-step dummy pass over the neighbour's steps
-  that the neighbour reads first, from its previous-iteration value L steps
-  away. The acquired value is too late for the stream, so the first J stream
-  metrics are recomputed from it into a side buffer, which the LLR unit reads
-  in place of the LIFO.
+* opposite, acquired starts (6, 9): segment 0 up and segment 1 down, so the
+  middle of every worker is fresh, with the stream starts at the worker
+  boundaries acquired as in the specified schedule over the neighbour's first
+  steps. Its windows are laid out with the short window last in stream order,
+  so that the first window read is always 16 steps (at K = 1,024 both layouts
+  are the same).
 
 Every handed vector, fresh or stored, is a boundary vector as in the
 interface specification, section 4.7. The half-iteration lengths assume that
 a windowed pass takes its start value at the time it would take the result
 of an acquisition step, and that a stream metric or dummy result is ready
 two cycles after the input of its last step, plus one register when it
-crosses to a neighbour. The acquired-start schedule also lays its windows
-out with the short window last in stream order, so that the first window
-read is always 16 steps (at K = 1,024 both layouts are the same).
+crosses to a neighbour.
 
-The following table gives the results of ``make accuracy`` with 400 blocks
-per point at Eb/N0 = 0.2 to 1.8 dB in steps of 0.2 dB (K = 1,024, rate 1/3,
-six iterations, Log-MAP, 32 workers unless stated). The gap is measured to
-the floating-point full-block decoder (0.544 dB). The float rows run the
-same schedule with exact max*, unquantized channel LLRs and no saturation.
-The half-iteration length is given for W = 32, W = 33 and K = 40 (N = 1,
-W = 40), against limits of 80, 81 and 88 cycles.
+In the specified schedule the sixth input of a dummy pass arrives 10 or 11
+cycles after the first slot of the half-iteration, and the fixed-up metric
+of step j of a segment (j = 0 to 8, counted from S0) is ready about 24 + 2j
+cycles after it. A full first window pops its step j at about 62 - 2j, so
+nine steps meet the deadline with margin. A first window of f < 16 steps
+pops at about 4f - 1 - 2j, too early for some steps, so such a window keeps
+the stream's metrics throughout, while its second-window steps among the
+nine, popped at least 32 cycles later, use the fixed-up ones. At K = 1,024
+every first window is full at 1, 8, 16 and 32 workers, so this exception
+does not act in the study.
 
-===============================  =======  =========  ==========  ===========  ===============================
-Schedule                         Fixed    Fixed gap  Float gap   Cycles       Added per worker
-                                 (dB)     (dB)       (dB)
-===============================  =======  =========  ==========  ===========  ===============================
-Mirror, 32 workers (specified)   0.734    0.190      0.197       78, 80, 86   Direction muxes on 3 ACSOs,
-                                                                              descending read and write
-                                                                              heads
-Mirror, 16 workers               0.749    0.205      \-          \-           \-
-Mirror, 8 workers                0.723    0.179      \-          \-           \-
-Mirror, 1 worker                 0.690    0.146      \-          \-           \-
-Previous, 32 workers             1.008    0.464      0.446       78, 80, 86   None
-Previous, 16 workers             0.845    0.301      \-          \-           \-
-Previous, 8 workers              0.758    0.214      \-          \-           \-
-Previous, 1 worker               0.703    0.159      0.156       \-           \-
-Acquisition at ends, L = 8       0.779    0.235      0.218       78, 80, 86   Backward ACSO, 8 x 14-bit
-                                                                              input buffer per segment
-Opposite                         0.759    0.216      0.173       78, 80, 86   As mirror
-Alternating                      0.781    0.237      0.210       78, 80, 86   As mirror, stream-written
-                                                                              NII entries
-Opposite, acquired starts 6, 9   0.645    0.102      0.079       78, 80, 78   As mirror, dummy and fix-up
-                                                                              ACSOs, 9 x 80-bit side buffer
-                                                                              and 6 x 14-bit input buffer
-                                                                              per segment
-Opposite, acquired starts 8, 7   0.641    0.097      \-          78, 80, 78   As above with 8 and 7
-===============================  =======  =========  ==========  ===========  ===============================
+The following table gives the results of the study run of the accuracy
+script (``accuracy.py --study``) at K = 1,024, rate 1/3, six iterations,
+Log-MAP and 32 workers unless stated. Each row was run on the five seed sets
+of ``make accuracy`` (sets 1 to 5, 400 blocks per point). The Eb/N0 of 10%
+BLER of each set is interpolated log-linearly between the two points of the
+0.2 dB grid around it, which the study run finds by walking the grid from
+0.6 dB. The gap is taken per set to the floating-point full-block decoder of
+the same set (mean 0.528 dB, sets from 0.482 to 0.544 dB). The table gives
+the mean Eb/N0 and the mean gap over the five sets, and the smallest and
+largest gap. The float rows run the same schedule with exact max*,
+unquantized channel LLRs and no saturation. The half-iteration length is
+given for W = 32, W = 33 and K = 40 (N = 1, W = 40), against limits of 80,
+81 and 88 cycles.
 
-The mirror row with 32 workers is the ``Log-MAP`` decoder of ``make
-accuracy``, which fails when its gap exceeds the 0.2 dB target. A point near
-10% BLER holds about 40 block errors, so differences under about 0.03 dB are
-not significant.
+===============================  =======  =========  ==============  ==========  ===========  ===============================
+Schedule                         Fixed    Fixed gap  Fixed gap       Float gap   Cycles       Added per worker
+                                 (dB)     (dB)       range (dB)      (dB)
+===============================  =======  =========  ==============  ==========  ===========  ===============================
+Specified, 32 workers            0.645    0.117      0.096 to 0.149  0.094       78, 80, 86   As mirror, with a dummy and
+                                                                                              fix-up ACSO, 6- and 9-entry
+                                                                                              input buffers and a 9 x 70-bit
+                                                                                              side buffer per segment, and
+                                                                                              4 x 49 bits of stored vectors
+Specified, 16 workers            0.687    0.159      0.128 to 0.180  \-          \-           \-
+Specified, 8 workers             0.708    0.181      0.170 to 0.194  \-          \-           \-
+Specified, 1 worker              0.725    0.197      0.184 to 0.212  \-          \-           \-
+Mirror, 32 workers               0.782    0.255      0.223 to 0.280  0.239       78, 80, 86   Direction muxes on 3 ACSOs,
+                                                                                              descending read and write
+                                                                                              heads
+Mirror, 8 workers                0.739    0.211      0.195 to 0.237  \-          \-           \-
+Mirror, 1 worker                 0.725    0.197      0.168 to 0.223  \-          \-           \-
+Previous, 32 workers             0.997    0.469      0.447 to 0.513  \-          78, 80, 86   None
+Opposite, acquired starts 6, 9   0.638    0.110      0.095 to 0.122  \-          78, 80, 78   As mirror, dummy and fix-up
+                                                                                              ACSOs, 9 x 80-bit side buffer
+                                                                                              and 6 x 14-bit input buffer
+                                                                                              per segment
+===============================  =======  =========  ==============  ==========  ===========  ===============================
+
+The specified row with 32 workers is the ``Log-MAP`` decoder of ``make
+accuracy``, which runs it and the float reference on all nine points of the
+five seed sets and fails when the gap of any set exceeds the 0.2 dB target.
+Its gaps on sets 1 to 5 are 0.111, 0.111, 0.149, 0.120 and 0.096 dB. The
+acquired stream starts take 0.14 dB off the mirror schedule at 32 workers
+and 0.03 dB at 8 workers. With one worker only 18 of 1,024 steps change, the
+two schedules have the same mean gap, and one set of the specified schedule
+lies above 0.2 dB. A point near 10% BLER holds about 40 block errors per set,
+so the gap of one schedule moves by up to about 0.07 dB between sets, and
+differences between mean gaps under about 0.02 dB are not significant.
 
 4. Units
 ========

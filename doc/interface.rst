@@ -248,7 +248,9 @@ Segment  Read order          Stream recursion   Windowed recursion  Output order
 
 The outputs of a step (section 4.10) take alpha(t) from the windowed pass and
 beta(t + 1) from the stream in segment 0, and alpha(t) from the stream and
-beta(t + 1) from the windowed pass in segment 1.
+beta(t + 1) from the windowed pass in segment 1. Up to nine steps of each
+segment next to S0 take the stream's metric from the acquired stream start
+instead (section 4.8).
 
 A segment of S steps is divided into ceil(S / 16) windows, laid out in read
 order from S0. The first window, which touches S0, has
@@ -380,6 +382,32 @@ stored value:
 
 The windowed pass of the window then starts from the result.
 
+Each stream also has an acquired start. It is computed from a stored value
+over the first six steps that the other segment reads, and the first nine
+metrics of the stream are recomputed from it. These fixed-up metrics replace
+the stream's metrics in the step outputs (section 4.10), while the stream
+itself runs on from the start given in the table above.
+
+* segment 1: alpha'(S0) is the boundary vector of the result of six forward
+  steps over steps S0 - 6 to S0 - 1 (ascending), with the branch metrics of
+  the current half-iteration, from the stored alpha(S0 - 6). Then
+  alpha'(t + 1) is the forward step over t from alpha'(t), for t = S0 to
+  S0 + 7. The outputs of step t = S0 + j (j = 0 to 8) use alpha'(t) as
+  alpha(t).
+* segment 0: beta'(S0) is the boundary vector of the result of six backward
+  steps over steps S0 + 5 down to S0 from the stored beta(S0 + 6). Then
+  beta'(t) is the backward step over t from beta'(t + 1), for t = S0 - 1
+  down to S0 - 8. The outputs of step t = S0 - 1 - j (j = 0 to 8) use
+  beta'(t + 1) as beta(t + 1).
+
+Only alpha'(S0) and beta'(S0) are boundary vectors. The fix-up steps are
+ordinary recursion steps (section 4.7).
+
+When the first window of a segment has fewer than 16 steps, the steps of
+that window keep the stream's metrics. The other steps among the nine still
+use the fixed-up metrics, which are computed through all nine steps as
+above.
+
 The following table lists the values stored for the next iteration of the
 same decoder. Each is a boundary vector, kept per worker and decoder.
 
@@ -396,7 +424,12 @@ alpha(b), segment 0      The alpha pass over every window other than the
 beta(b + 1), segment 1   The beta pass over every window other than the
                          first, one step before it ends, with b the lowest
                          step of that window
+alpha(S0 - 6)            Segment 0 alpha pass, at its step over step S0 - 7
+beta(S0 + 6)             Segment 1 beta pass, at its step over step S0 + 6
 =======================  ====================================================
+
+When a first window has 5 steps, alpha(S0 - 6) or beta(S0 + 6) is the same
+value as the inner-window entry stored at that position.
 
 The stream ends alpha(W) and beta(0) are handed to the neighbours within the
 half-iteration and are not stored. Worker N - 1's alpha(W) and worker 0's
@@ -410,7 +443,10 @@ With K = 40 there is one worker (N = 1, W = 40, S0 = S1 = 20), which is both
 worker 0 and worker N - 1. Segment 0 has windows 16 to 19 and 0 to 15, segment
 1 has windows 20 to 23 and 24 to 39. The alpha pass of window 0 to 15 starts
 from the known-state vector and the beta pass of window 24 to 39 from the tail
-vector. The worker stores alpha(20), beta(20), alpha(15) and beta(25).
+vector. Both first windows have 4 steps, so steps 20 to 23 and 19 down to 16
+use the stream's metrics, steps 24 to 28 use alpha'(24) to alpha'(28), and
+steps 15 down to 11 use beta'(16) down to beta'(12). The worker stores
+alpha(20), beta(20), alpha(15), beta(25), alpha(14) and beta(26).
 
 4.9 Tail vectors
 ----------------

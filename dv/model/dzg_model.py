@@ -272,8 +272,8 @@ def segments(w):
 
 # An up segment streams alpha from its start and runs windowed beta passes one
 # window behind, a down segment streams beta from its end and runs windowed
-# alpha passes. The mirror form is the specified decoder, the others are
-# study schedules.
+# alpha passes. SCHEDULE is the specified decoder: the mirror form with
+# acquired stream starts. The others are study schedules.
 
 UP, DOWN = 0, 1
 
@@ -292,13 +292,15 @@ class Schedule:
     stream_acq: int   = 0            # prior stream starts acquired over L steps
     fixup:      int   = 0            # stream steps redone from the acquired start
     short_last: bool  = False        # short window last in stream order
+    full_fixup: bool  = False        # fix-up unused in a first window under win_len
 
     def windows(self, start, end, direction):
         return stream_windows(start, end - start, direction, self.win_len,
                               self.short_last)
 
 
-SCHEDULE = Schedule()
+SCHEDULE = Schedule(stream_acq=6, fixup=9, full_fixup=True)
+MIRROR   = Schedule()
 PREVIOUS = Schedule(forms=("previous",))
 
 
@@ -319,6 +321,19 @@ def stream_windows(start, length, direction, win_len=WIN_LEN, short_last=False):
             out.append((hi - size, hi))
             hi -= size
     return out
+
+
+def fixup_skipped(start, end, direction, schedule):
+    """Steps of a segment whose outputs keep the stream metric.
+
+    The fixed-up metrics come too late for a first window shorter than
+    win_len, which the windowed pass pops early, so that window keeps the
+    stream's own metrics.
+    """
+    lo, hi = schedule.windows(start, end, direction)[0]
+    if schedule.full_fixup and hi - lo < schedule.win_len:
+        return set(range(lo, hi))
+    return set()
 
 
 def needed(form, w, schedule):
@@ -368,7 +383,8 @@ def half_iteration(arith, ls, lp, la, form, prev, edges, schedule, store,
     edges: alpha at step 0 of worker 0 and beta at step W of worker N - 1.
     store: keys to hand to the next one. Returns le, e, hard (B, N, W), the
     stored dict and the handed stream ends (alpha at W, beta at 0). A probe
-    dict keeps the largest state-metric spread.
+    dict keeps the largest state-metric spread, and sched_iterate adds the
+    extrinsic memory after each half-iteration.
     """
     b_, n_, w = ls.shape
     dirs = FORMS[form]
@@ -422,11 +438,13 @@ def half_iteration(arith, ls, lp, la, form, prev, edges, schedule, store,
                 v = arith.beta_step(v, g0[:, :, k], lp[:, :, k])
                 beta_at[:, :, k] = v
 
-    # Stream starts acquired over the steps the other segment reads first,
-    # too late for the stream itself, so the first stream values are redone
-    # in the LIFO before the windowed pass pops them.
+    # Stream starts acquired over the steps the other segment reads first come
+    # too late for the stream itself, so the first stream metrics are redone
+    # from them into a side buffer that the step outputs read instead.
     if schedule.stream_acq:
         span = schedule.stream_acq
+        skipped = [fixup_skipped(start, end, dirs[s], schedule)
+                   for s, (start, end) in enumerate(bounds)]
         for s, (start, end) in enumerate(bounds):
             if dirs[s] == dirs[1 - s]:
                 continue
@@ -444,7 +462,8 @@ def half_iteration(arith, ls, lp, la, form, prev, edges, schedule, store,
                     v[:, 0] = left_edge
                 v = arith.handed(v)
                 for k in range(start, start + schedule.fixup):
-                    alpha_k[:, :, k] = v
+                    if k not in skipped[s]:
+                        alpha_k[:, :, k] = v
                     v = arith.alpha_step(v, g0[:, :, k], lp[:, :, k])
             else:
                 v = old("beta", (end + span) % w)
@@ -460,7 +479,8 @@ def half_iteration(arith, ls, lp, la, form, prev, edges, schedule, store,
                     v[:, -1] = right_edge
                 v = arith.handed(v)
                 for k in range(end - 1, end - 1 - schedule.fixup, -1):
-                    beta_k1[:, :, k] = v
+                    if k not in skipped[s]:
+                        beta_k1[:, :, k] = v
                     v = arith.beta_step(v, g0[:, :, k], lp[:, :, k])
 
     # window starts at segment ends: fresh stream end, acquisition or last value
@@ -549,6 +569,7 @@ def sched_iterate(arith, llrs, k, fill, f1, f2, halves, schedule=SCHEDULE,
     geo = geometry(k, nw)
     n, w = geo.n, geo.w
     assert schedule.seg_acq <= geo.s1
+    assert max(schedule.stream_acq, schedule.fixup) <= geo.s1
     pi = np.array(lte.qpp(k, f1, f2), dtype=np.int32)
 
     ls, lp1, lp2, t1, t2 = arith.inputs(llrs, k, fill)
@@ -581,6 +602,8 @@ def sched_iterate(arith, llrs, k, fill, f1, f2, halves, schedule=SCHEDULE,
         else:
             ext[:, pi] = e.reshape(bsz, k)
             hard[:, pi] = hd.reshape(bsz, k)
+        if probe is not None:
+            probe["ext"] = ext
         yield h, hard
 
 
@@ -606,14 +629,27 @@ class WorkerOut:
     le: list
     alpha_mid: list
     beta_mid: list
+    alpha_acq: list
+    beta_acq: list
     alpha_w: list
     beta_0: list
     nii: dict
 
 
+def worker_keys(w, schedule=SCHEDULE):
+    """Stored keys of one worker: the middle pair, the acquired-start pair and
+    the inner-window entries, each a set of (name, position)."""
+    s0 = (w + 1) // 2
+    span = schedule.stream_acq
+    middle = {("alpha", s0), ("beta", s0)}
+    acquired = {("alpha", s0 - span), ("beta", s0 + span)} if span else set()
+    inner = needed(schedule.forms[0], w, MIRROR) - middle
+    return middle, acquired, inner
+
+
 def worker_pass(ls, lp, la, alg, alpha_mid, beta_mid, alpha_0, beta_w,
                 nii=None, first_of_code=False, first_worker=False,
-                last_worker=False):
+                last_worker=False, alpha_acq=None, beta_acq=None):
     """One worker's half-iteration of the specified schedule.
 
     Step t = 0 to W - 1 is the sub-block step, W = len(ls). Every vector has 8
@@ -626,6 +662,9 @@ def worker_pass(ls, lp, la, alg, alpha_mid, beta_mid, alpha_0, beta_w,
       alpha_mid       alpha(S0) and beta(S0) of this worker from the previous
       beta_mid        iteration of this decoder, which start the segment 1 and
                       segment 0 streams.
+      alpha_acq       alpha(S0 - 6) and beta(S0 + 6) of this worker from the
+      beta_acq        previous iteration of this decoder, which start the
+                      dummy passes of the acquired stream starts.
       alpha_0         alpha at step 0 of this half-iteration: worker i - 1's
                       alpha_w. Ignored for worker 0, which starts from the
                       known-state vector, so it may be None there.
@@ -639,8 +678,9 @@ def worker_pass(ls, lp, la, alg, alpha_mid, beta_mid, alpha_0, beta_w,
                       the first step of the next window). Every such key must
                       be present, other keys are ignored.
       first_of_code   First half-iteration of this decoder: alpha_mid,
-                      beta_mid and nii are ignored and read as the uniform
-                      vector. alpha_0 and beta_w are used as given.
+                      beta_mid, alpha_acq, beta_acq and nii are ignored and
+                      read as the uniform vector. alpha_0 and beta_w are used
+                      as given.
       first_worker    Worker 0.
       last_worker     Worker N - 1.
 
@@ -650,6 +690,8 @@ def worker_pass(ls, lp, la, alg, alpha_mid, beta_mid, alpha_0, beta_w,
 
       alpha_mid       alpha(S0) and beta(S0) for the next iteration of this
       beta_mid        decoder.
+      alpha_acq       alpha(S0 - 6) and beta(S0 + 6) for the next iteration of
+      beta_acq        this decoder.
       alpha_w         alpha at step W handed to worker i + 1 in this
                       half-iteration, None for worker N - 1.
       beta_0          beta at step 0 handed to worker i - 1 in this
@@ -659,11 +701,16 @@ def worker_pass(ls, lp, la, alg, alpha_mid, beta_mid, alpha_0, beta_w,
 
     alpha_w and beta_0 are the stream ends, so they depend on neither
     alpha_0 nor beta_w.
+
+    When a first window has 5 steps, alpha(S0 - 6) or beta(S0 + 6) is also an
+    inner-window key. Both come from the same step of the same windowed pass,
+    so they are equal, and the call refuses inputs where they differ.
     """
     w = len(ls)
     s0 = (w + 1) // 2
     form = SCHEDULE.forms[0]
     store = needed(form, w, SCHEDULE)
+    middle, acquired, inner = worker_keys(w)
 
     def vector(v):
         return np.asarray(v, np.int32).reshape(1, 1, STATES)
@@ -673,9 +720,16 @@ def worker_pass(ls, lp, la, alg, alpha_mid, beta_mid, alpha_0, beta_w,
 
     prev = None
     if not first_of_code:
-        given = dict(nii or {})
+        nii = nii or {}
+        given = {key: nii[key] for key in inner}
         given[("alpha", s0)] = alpha_mid
         given[("beta", s0)] = beta_mid
+        for key, v in zip(sorted(acquired), (alpha_acq, beta_acq)):
+            if v is None:
+                raise ValueError("%s(%d) missing" % key)
+            if key in given and list(given[key]) != list(v):
+                raise ValueError("%s(%d) differs from the inner-window entry" % key)
+            given[key] = v
         prev = {key: vector(given[key]) for key in store}
     left = KNOWN if first_worker else vector(alpha_0)[0]
     right = vector(beta_w)[0]
@@ -691,11 +745,13 @@ def worker_pass(ls, lp, la, alg, alpha_mid, beta_mid, alpha_0, beta_w,
         e=flat(e),
         hard=hard[0, 0].astype(int).tolist(),
         le=flat(le),
-        alpha_mid=flat(stored.pop(("alpha", s0))),
-        beta_mid=flat(stored.pop(("beta", s0))),
+        alpha_mid=flat(stored[("alpha", s0)]),
+        beta_mid=flat(stored[("beta", s0)]),
+        alpha_acq=flat(stored[min(acquired)]),
+        beta_acq=flat(stored[max(acquired)]),
         alpha_w=None if last_worker else flat(ends[0]),
         beta_0=None if first_worker else flat(ends[1]),
-        nii={key: flat(v) for key, v in sorted(stored.items())})
+        nii={key: flat(stored[key]) for key in sorted(inner)})
 
 
 # =============================================================================

@@ -32,8 +32,11 @@ def ref_maxstar(a, b, alg):
     return max(a, b) + (0 if alg else TABLE[min(abs(a - b), 9)])
 
 
-# study options, spec values by default
-SPEC_OPT = dict(ext=None, damp=None, lo=-64, hi=63, known=-64, acq=0)
+# study options, spec values by default: start is the acquired stream start
+# (L, J), full the first-window exception of its fix-up
+SPEC_OPT = dict(ext=None, damp=None, lo=-64, hi=63, known=-64, acq=0,
+                start=(6, 9), full=True)
+MIRROR_OPT = dict(SPEC_OPT, start=None)
 
 
 def ref_bnd(v, opt=SPEC_OPT):
@@ -144,14 +147,55 @@ def ref_streams(ls, lp, la, alg, mid, w):
     return alphas, betas
 
 
+def ref_fixup(ls, lp, la, alg, nii, w, opt):
+    """Metrics that replace the stream's in the step outputs.
+
+    Segment 1 acquires alpha(S0) over steps S0 - L to S0 - 1 from the stored
+    alpha(S0 - L), segment 0 acquires beta(S0) over steps S0 + L - 1 down to
+    S0 from the stored beta(S0 + L), and each redoes its first J stream
+    metrics from there. A first window under 16 steps keeps the stream's.
+    """
+    s0, s1 = (w + 1) // 2, w // 2
+    alpha_use, beta_use = {}, {}
+    if not opt["start"]:
+        return alpha_use, beta_use
+    span, count = opt["start"]
+    uniform = [0] * 8
+
+    first = ref_windows(s0, s1)[0][1]
+    a = nii.get(("alpha", s0 - span), uniform)
+    for t in range(s0 - span, s0):
+        a = ref_alpha_step(a, ls[t], la[t], lp[t], alg)
+    a = ref_bnd(a, opt)
+    for j in range(count):
+        if not (opt["full"] and j < first < 16):
+            alpha_use[s0 + j] = a
+        a = ref_alpha_step(a, ls[s0 + j], la[s0 + j], lp[s0 + j], alg)
+
+    first = ref_windows_down(s0, s0)[0][1]
+    b = nii.get(("beta", s0 + span), uniform)
+    for t in range(s0 + span - 1, s0 - 1, -1):
+        b = ref_beta_step(b, ls[t], la[t], lp[t], alg)
+    b = ref_bnd(b, opt)
+    for j in range(count):
+        t = s0 - 1 - j
+        if not (opt["full"] and j < first < 16):
+            beta_use[t + 1] = b
+        b = ref_beta_step(b, ls[t], la[t], lp[t], alg)
+    return alpha_use, beta_use
+
+
 def ref_worker(ls, lp, la, alg, mid, fresh, nii, w, opt=SPEC_OPT, streams=None):
     """One sub-block of the mirror schedule.
 
     mid: previous alpha(S0), beta(S0). fresh: alpha(0), beta(W) of this
-    half-iteration. Returns e, hard, stored vectors and handed stream ends.
+    half-iteration. nii: the other stored vectors, keyed (name, position).
+    Returns e, hard, stored vectors and handed stream ends.
     """
     s0, s1 = (w + 1) // 2, w // 2
     alphas, betas = streams or ref_streams(ls, lp, la, alg, mid, w)
+    alpha_use, beta_use = ref_fixup(ls, lp, la, alg, nii, w, opt)
+    span = opt["start"][0] if opt["start"] else None
     uniform = [0] * 8
     e = [0] * w
     hard = [0] * w
@@ -166,11 +210,13 @@ def ref_worker(ls, lp, la, alg, mid, fresh, nii, w, opt=SPEC_OPT, streams=None):
             a = ref_alpha_step(nii.get(("alpha", lo - 1), uniform),
                                ls[lo - 1], la[lo - 1], lp[lo - 1], alg)
         for t in range(lo, hi):
-            e[t], hard[t] = ref_step_out(a, betas[t + 1], ls[t], la[t], lp[t],
-                                         alg, opt["ext"])
+            e[t], hard[t] = ref_step_out(a, beta_use.get(t + 1, betas[t + 1]),
+                                         ls[t], la[t], lp[t], alg, opt["ext"])
             a = ref_alpha_step(a, ls[t], la[t], lp[t], alg)
             if t + 1 == s0:
                 stored[("alpha", s0)] = ref_bnd(a, opt)
+            if span and t + 1 == s0 - span:
+                stored[("alpha", s0 - span)] = ref_bnd(a, opt)
             if wi > 0 and t + 1 == hi - 1:
                 stored[("alpha", hi - 1)] = ref_bnd(a, opt)
 
@@ -183,11 +229,13 @@ def ref_worker(ls, lp, la, alg, mid, fresh, nii, w, opt=SPEC_OPT, streams=None):
             b = ref_beta_step(nii.get(("beta", hi + 1), uniform),
                               ls[hi], la[hi], lp[hi], alg)
         for t in range(hi - 1, lo - 1, -1):
-            e[t], hard[t] = ref_step_out(alphas[t], b, ls[t], la[t], lp[t],
-                                         alg, opt["ext"])
+            e[t], hard[t] = ref_step_out(alpha_use.get(t, alphas[t]), b,
+                                         ls[t], la[t], lp[t], alg, opt["ext"])
             b = ref_beta_step(b, ls[t], la[t], lp[t], alg)
             if t == s0:
                 stored[("beta", s0)] = ref_bnd(b, opt)
+            if span and t == s0 + span:
+                stored[("beta", s0 + span)] = ref_bnd(b, opt)
             if wi > 0 and t == lo + 1:
                 stored[("beta", lo + 1)] = ref_bnd(b, opt)
 
@@ -523,8 +571,17 @@ def test_window_layout():
     assert m.SCHEDULE.windows(20, 40, m.UP) == [(20, 24), (24, 40)]
     assert m.SCHEDULE.windows(0, 384, m.DOWN)[:2] == [(368, 384), (352, 368)]
     assert m.SCHEDULE.windows(384, 767, m.UP)[:2] == [(384, 399), (399, 415)]
-    assert m.needed("mirror", 40, m.SCHEDULE) == {
+    assert m.needed("mirror", 40, m.MIRROR) == {
         ("alpha", 20), ("beta", 20), ("alpha", 15), ("beta", 25)}
+    assert m.needed("mirror", 40, m.SCHEDULE) == {
+        ("alpha", 20), ("beta", 20), ("alpha", 15), ("beta", 25),
+        ("alpha", 14), ("beta", 26)}
+    # a 5-step first window reads its inner-window entry at S0 - 6 and S0 + 6
+    assert m.worker_keys(42) == ({("alpha", 21), ("beta", 21)},
+                                 {("alpha", 15), ("beta", 27)},
+                                 {("alpha", 15), ("beta", 27)})
+    assert m.worker_keys(43)[1:] == ({("alpha", 16), ("beta", 28)},
+                                     {("alpha", 15), ("beta", 28)})
 
 # =============================================================================
 # Model against the scalar reference
@@ -542,6 +599,10 @@ CASES = [
     (1032, 4, 1, 63),
     (528, 2, 0, 0),
     (104, 1, 0, 0),
+    (168, 32, 1, 0),
+    (344, 32, 0, 0),
+    (1024, 32, 0, 0),
+    (1056, 32, 1, 9),
 ]
 
 
@@ -553,6 +614,23 @@ def test_model_matches_scalar_reference(k, nw, alg, fill):
     hards_ref = ref_decode(job.llrs, k, fill, job.f1, job.f2, alg, halves, nw)
     for h, hard in m.iterate(np.array(job.llrs)[None], k, fill, job.f1, job.f2,
                              alg, halves, nw):
+        assert hard[0].astype(int).tolist() == hards_ref[h - 1], "half %d" % h
+
+
+@pytest.mark.parametrize("k,nw,alg,fill", [
+    (40, 32, 1, 5),
+    (264, 32, 0, 13),
+    (1024, 32, 0, 0),
+    (104, 1, 0, 0),
+])
+def test_mirror_schedule_matches_scalar_reference(k, nw, alg, fill):
+    rng = np.random.default_rng(k + 3 * nw + alg)
+    job = make_job(rng, k, 0.0, fill=fill, alg=alg)
+    halves = 6
+    hards_ref = ref_decode(job.llrs, k, fill, job.f1, job.f2, alg, halves, nw,
+                           MIRROR_OPT)
+    for h, hard in m.iterate(np.array(job.llrs)[None], k, fill, job.f1, job.f2,
+                             alg, halves, nw, schedule=m.MIRROR):
         assert hard[0].astype(int).tolist() == hards_ref[h - 1], "half %d" % h
 
 
@@ -595,7 +673,7 @@ ACQ_CASES = [
 
 
 def ref_opt(v, acq=0):
-    return dict(ext=(v.ext_mult, v.ext_shift) if v.ext_shift else None,
+    return dict(SPEC_OPT, ext=(v.ext_mult, v.ext_shift) if v.ext_shift else None,
                 damp=(v.bnd_mult, v.bnd_shift) if v.bnd_shift else None,
                 lo=v.bnd_min, hi=v.bnd_max, known=v.known, acq=acq)
 
@@ -629,19 +707,24 @@ def test_acquisition_matches_scalar_reference(k, nw, alg, acq):
     assert 0 < probe["spread"] <= 511
 
 
+def hards_of(job, halves=6, **options):
+    return [h.copy() for _, h in m.iterate(
+        np.array(job.llrs)[None], job.k, job.fill, job.f1, job.f2, job.alg,
+        halves, **options)]
+
+
+def same_hards(a, b):
+    return all(np.array_equal(x, y) for x, y in zip(a, b))
+
+
 def test_spec_is_default():
     rng = np.random.default_rng(5)
     job = make_job(rng, 264, 0.0)
-    runs = []
-    for options in (dict(), dict(variant=m.Variant(),
-                                 schedule=m.Schedule(forms=("mirror",)))):
-        runs.append([h.copy() for _, h in m.iterate(
-            np.array(job.llrs)[None], 264, 0, job.f1, job.f2, 0, 6, **options)])
-    previous = [h.copy() for _, h in m.iterate(
-        np.array(job.llrs)[None], 264, 0, job.f1, job.f2, 0, 6,
-        schedule=m.PREVIOUS)]
-    assert all(np.array_equal(a, b) for a, b in zip(*runs))
-    assert not all(np.array_equal(a, b) for a, b in zip(runs[0], previous))
+    spec = m.Schedule(forms=("mirror",), stream_acq=6, fixup=9, full_fixup=True)
+    default = hards_of(job)
+    assert same_hards(default, hards_of(job, variant=m.Variant(), schedule=spec))
+    for study in (m.MIRROR, m.PREVIOUS):
+        assert not same_hards(default, hards_of(job, schedule=study))
 
 
 def test_variant_hand_cases():
@@ -770,7 +853,7 @@ def decode_by_workers(job, halves, nw=32):
     ext = [0] * k
     hard = [0] * k
     prev = {1: None, 2: None}
-    out = []
+    out, exts = [], []
     for h in range(1, halves + 1):
         d = 1 if h % 2 else 2
         p = prev[d]
@@ -784,7 +867,9 @@ def decode_by_workers(job, halves, nw=32):
                                 p[i].beta_mid if p else None,
                                 alpha_0, beta_w, p[i].nii if p else None,
                                 first_of_code=p is None, first_worker=i == 0,
-                                last_worker=i == n - 1)
+                                last_worker=i == n - 1,
+                                alpha_acq=p[i].alpha_acq if p else None,
+                                beta_acq=p[i].beta_acq if p else None)
             return pos, res
 
         # The stream ends depend on neither neighbour input, so a first call
@@ -806,12 +891,16 @@ def decode_by_workers(job, halves, nw=32):
         ext = new_ext
         prev[d] = cur
         out.append(list(hard))
-    return out
+        exts.append(list(ext))
+    return out, exts
 
 
 @pytest.mark.parametrize("k,nw,fill", [
     (40, 32, 7),
+    (168, 32, 0),
     (264, 32, 0),
+    (344, 32, 5),
+    (1024, 32, 0),
     (1056, 32, 3),
     (1032, 2, 0),
     (6136, 32, 0),
@@ -822,11 +911,15 @@ def test_worker_pass_agrees_with_decode(k, nw, fill, alg):
     rng = np.random.default_rng(k + nw + alg)
     job = make_job(rng, k, 0.2, fill=fill, alg=alg)
     halves = 5
-    got = decode_by_workers(job, halves, nw)
-    want = [h[0].astype(int).tolist() for _, h in
-            m.iterate(np.array(job.llrs)[None], k, fill, job.f1, job.f2,
-                      job.alg, halves, nw)]
+    got, got_ext = decode_by_workers(job, halves, nw)
+    want, want_ext = [], []
+    probe = {}
+    for _, hard in m.iterate(np.array(job.llrs)[None], k, fill, job.f1, job.f2,
+                             job.alg, halves, nw, probe=probe):
+        want.append(hard[0].astype(int).tolist())
+        want_ext.append(probe["ext"][0].tolist())
     assert got == want
+    assert got_ext == want_ext
     assert len(set(map(tuple, want))) > 1
 
 
@@ -841,31 +934,123 @@ def test_worker_pass_matches_reference_with_stored_vectors():
     lp = rng.integers(-31, 32, w).tolist()
     la = rng.integers(-63, 64, w).tolist()
     mid = [random_vector(rng), random_vector(rng)]
+    acq = [random_vector(rng), random_vector(rng)]
     fresh = [random_vector(rng), random_vector(rng)]
     # segment 0 windows 32, 16..31, 0..15; segment 1 windows 33..48, 49..64
     keys = [("alpha", 15), ("alpha", 31), ("beta", 50)]
     nii = {key: random_vector(rng) for key in keys + [("beta", 34)]}
+    given = dict(nii)
+    given[("alpha", 27)], given[("beta", 39)] = acq
     for alg in (0, 1):
-        res = m.worker_pass(ls, lp, la, alg, *mid, *fresh, nii)
-        e, hard, stored, ends = ref_worker(ls, lp, la, alg, mid, fresh, nii, w)
+        res = m.worker_pass(ls, lp, la, alg, *mid, *fresh, nii,
+                            alpha_acq=acq[0], beta_acq=acq[1])
+        e, hard, stored, ends = ref_worker(ls, lp, la, alg, mid, fresh, given, w)
         assert res.e == e and res.hard == hard
         assert res.alpha_mid == stored.pop(("alpha", 33))
         assert res.beta_mid == stored.pop(("beta", 33))
+        assert res.alpha_acq == stored.pop(("alpha", 27))
+        assert res.beta_acq == stored.pop(("beta", 39))
         assert res.nii == stored
         assert sorted(res.nii) == keys
         assert [res.alpha_w, res.beta_0] == list(ends)
 
         # the first half-iteration of a decoder reads uniform vectors only
         first = m.worker_pass(ls, lp, la, alg, *mid, *fresh, nii,
-                              first_of_code=True)
+                              first_of_code=True, alpha_acq=acq[0],
+                              beta_acq=acq[1])
         zero = [0] * 8
         e, hard, stored, ends = ref_worker(ls, lp, la, alg, [zero, zero], fresh,
                                            {}, w)
-        assert first.e == e and first.nii == {
-            key: v for key, v in stored.items() if key[1] not in (33,)}
+        assert first.e == e and first.hard == hard
+        assert [first.alpha_acq, first.beta_acq] == [stored[("alpha", 27)],
+                                                     stored[("beta", 39)]]
+        assert first.nii == {key: stored[key] for key in keys}
 
     with pytest.raises(KeyError):
-        m.worker_pass(ls, lp, la, 0, *mid, *fresh, {("alpha", 15): mid[0]})
+        m.worker_pass(ls, lp, la, 0, *mid, *fresh, {("alpha", 15): mid[0]},
+                      alpha_acq=acq[0], beta_acq=acq[1])
+    with pytest.raises(ValueError):
+        m.worker_pass(ls, lp, la, 0, *mid, *fresh, nii, alpha_acq=acq[0])
+
+
+def test_worker_pass_acquired_start_shares_inner_window_entry():
+    # W = 42: both first windows have 5 steps, so alpha(15) and beta(27) are
+    # inner-window entries and acquired-start values at once
+    rng = np.random.default_rng(22)
+    w = 42
+    ls, lp = (rng.integers(-31, 32, w).tolist() for _ in range(2))
+    la = rng.integers(-63, 64, w).tolist()
+    mid, acq, fresh = ([random_vector(rng), random_vector(rng)] for _ in range(3))
+    nii = {("alpha", 15): acq[0], ("beta", 27): acq[1]}
+    res = m.worker_pass(ls, lp, la, 0, *mid, *fresh, nii, alpha_acq=acq[0],
+                        beta_acq=acq[1])
+    e, hard, stored, ends = ref_worker(ls, lp, la, 0, mid, fresh, nii, w)
+    assert res.e == e and res.hard == hard
+    assert res.nii == {("alpha", 15): res.alpha_acq, ("beta", 27): res.beta_acq}
+    assert res.alpha_acq == stored[("alpha", 15)]
+    assert res.beta_acq == stored[("beta", 27)]
+    with pytest.raises(ValueError):
+        m.worker_pass(ls, lp, la, 0, *mid, *fresh, nii, alpha_acq=acq[0],
+                      beta_acq=mid[1])
+
+
+def single_worker(schedule, ls, lp, la, prev, fresh, alg=0):
+    """half_iteration of one worker of a study schedule, le per step."""
+    w = len(ls)
+    steps = [np.array(v, np.int32).reshape(1, 1, w) for v in (ls, lp, la)]
+    prev = {key: np.array(v, np.int32).reshape(1, 1, 8) for key, v in prev.items()}
+    le, *_ = m.half_iteration(m.FixedArithmetic(alg), *steps, "mirror", prev,
+                              [np.array(v, np.int32) for v in fresh], schedule,
+                              set())
+    return le[0, 0]
+
+
+def fixup_steps(w):
+    """Steps whose outputs read a fixed-up metric under the specified rule."""
+    s0, s1 = (w + 1) // 2, w // 2
+    first = (s0 - 16 * (-(-s0 // 16) - 1), s1 - 16 * (-(-s1 // 16) - 1))
+    down = {s0 - 1 - j for j in range(9) if not j < first[0] < 16}
+    up = {s0 + j for j in range(9) if not j < first[1] < 16}
+    return down | up
+
+
+@pytest.mark.parametrize("w", [32, 33, 40, 42, 43, 50, 65, 192, 767])
+def test_fixup_acts_on_the_specified_steps_only(w):
+    # Same inputs and stored values under the mirror schedule with and without
+    # the acquired starts: only the outputs of the fixed-up steps may differ,
+    # and over a few draws every one of them does.
+    rng = np.random.default_rng(w)
+    s0 = (w + 1) // 2
+    keys = m.needed("mirror", w, m.SCHEDULE)
+    differing = set()
+    for trial in range(6):
+        ls, lp = (rng.integers(-31, 32, w) for _ in range(2))
+        la = rng.integers(-63, 64, w)
+        prev = {key: random_vector(rng) for key in keys}
+        fresh = [random_vector(rng), random_vector(rng)]
+        spec = single_worker(m.SCHEDULE, ls, lp, la, prev, fresh, trial % 2)
+        base = single_worker(m.MIRROR, ls, lp, la, prev, fresh, trial % 2)
+        differing |= set(np.flatnonzero(spec != base).tolist())
+    assert differing == fixup_steps(w), sorted(differing)
+    assert differing <= set(range(s0 - 9, s0 + 9))
+
+
+@pytest.mark.parametrize("k,nw,short", [
+    (1024, 32, False),
+    (2048, 32, False),
+    (1056, 32, True),
+    (40, 32, True),
+    (264, 8, True),
+])
+def test_first_window_exception(k, nw, short):
+    # Without the exception the schedule differs only where a first window
+    # is short: at K = 1,024 both first windows are full at every N.
+    rng = np.random.default_rng(k + nw)
+    job = make_job(rng, k, 0.0)
+    every = m.Schedule(stream_acq=6, fixup=9)
+    spec = hards_of(job, nw=nw)
+    assert same_hards(spec, hards_of(job, nw=nw, schedule=every)) != short
+    assert not same_hards(spec, hards_of(job, nw=nw, schedule=m.MIRROR))
 
 
 @pytest.mark.parametrize("w", [33, 40, 65, 192])
@@ -881,8 +1066,11 @@ def test_handed_and_stored_vectors_are_boundary_vectors(w):
                             own.alpha_mid if own else None,
                             own.beta_mid if own else None,
                             random_vector(rng), random_vector(rng),
-                            own.nii if own else None, first_of_code=own is None)
-        vectors = [res.alpha_mid, res.beta_mid, res.alpha_w, res.beta_0]
+                            own.nii if own else None, first_of_code=own is None,
+                            alpha_acq=own.alpha_acq if own else None,
+                            beta_acq=own.beta_acq if own else None)
+        vectors = [res.alpha_mid, res.beta_mid, res.alpha_acq, res.beta_acq,
+                   res.alpha_w, res.beta_0]
         vectors += list(res.nii.values())
         for v in vectors:
             assert len(v) == 8 and v[0] == 0

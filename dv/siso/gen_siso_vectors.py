@@ -26,6 +26,9 @@ CASES = [
     (40, 1, 4, 0),
     (33, 0, 4, 0),
     (35, 1, 4, 3),
+    (42, 0, 4, 0),
+    (43, 1, 4, 2),
+    (50, 1, 4, 0),
     (48, 0, 3, 0),
     (56, 1, 3, 0),
     (64, 1, 4, 0),
@@ -91,7 +94,9 @@ def write_case(out, rng, n_log2, worker, w, alg, halves, gap):
             nii=prev.nii if prev else None,
             first_of_code=first_of_code,
             first_worker=first_worker,
-            last_worker=last_worker)
+            last_worker=last_worker,
+            alpha_acq=prev.alpha_acq if prev else model.UNIFORM,
+            beta_acq=prev.beta_acq if prev else model.UNIFORM)
         own[code] = res
 
         out.append(f"{code} {int(first_of_job)} {int(first_of_code)}")
@@ -102,6 +107,8 @@ def write_case(out, rng, n_log2, worker, w, alg, halves, gap):
                        f"{res.e[t]} {res.hard[t]} {ls[t]}")
         out.append(vec_line(res.alpha_mid))
         out.append(vec_line(res.beta_mid))
+        out.append(vec_line(res.alpha_acq))
+        out.append(vec_line(res.beta_acq))
         out.append(opt_vec_line(res.alpha_w))
         out.append(opt_vec_line(res.beta_0))
         out.append(str(len(res.nii)))

@@ -38,8 +38,9 @@ module tb;
     int       row;
   } nii_check_t;
 
+  // alpha(S0), beta(S0), alpha(S0 - 6) and beta(S0 + 6)
   typedef struct {
-    nii_vec_t [1:0] vec;
+    nii_vec_t [3:0] vec;
     logic           code;
     int             half;
   } bnd_check_t;
@@ -158,6 +159,8 @@ module tb;
   hand_check_t prev_beta_at [int];
   int          errors;
   int          checks;
+
+  string       bnd_name     [4] = '{"alpha(S0)", "beta(S0)", "alpha(S0 - 6)", "beta(S0 + 6)"};
 
   function automatic string vec_str(input nii_vec_t vec);
     string text = "";
@@ -306,21 +309,23 @@ module tb;
         prev_beta_at.delete(cycle);
       end
 
-      // alpha(S0) and beta(S0) once the half-iteration has drained
+      // stored boundary vectors once the half-iteration has drained
       if (bnd_at.exists(cycle)) begin
         bnd_check_t exp_bnd;
-        nii_vec_t [1:0] got;
+        nii_vec_t [3:0] got;
         exp_bnd = bnd_at[cycle];
         bnd_at.delete(cycle);
         got[0] = u_dut.alpha_mid_q[exp_bnd.code];
         got[1] = u_dut.beta_mid_q[exp_bnd.code];
-        for (int i = 0; i < 2; i++) begin
+        got[2] = u_dut.alpha_acq_q[exp_bnd.code];
+        got[3] = u_dut.beta_acq_q[exp_bnd.code];
+        for (int i = 0; i < 4; i++) begin
           checks++;
           if (got[i] !== exp_bnd.vec[i]) begin
             fail($sformatf(
-                 "half %0d %0s(S0):%s, expected%s",
+                 "half %0d %0s:%s, expected%s",
                  exp_bnd.half,
-                 (i == 0) ? "alpha" : "beta",
+                 bnd_name[i],
                  vec_str(
                      got[i]
                  ),
@@ -412,7 +417,7 @@ module tb;
       exp_hard[t]          = read_int();
       exp_sys[t]           = read_int();
     end
-    for (int i = 0; i < 2; i++) bnd.vec[i] = read_vec();
+    for (int i = 0; i < 4; i++) bnd.vec[i] = read_vec();
     has_alpha_w = read_int() != 0;
     if (has_alpha_w) alpha_w = read_vec();
     has_beta_0 = read_int() != 0;
