@@ -161,9 +161,12 @@ module dzg_siso
   // alpha(S0) and beta(S0) of each code come from the window passes over the
   // first windows and start the streams of the next half-iteration of the
   // code. Both streams load them in their first slot, before the window passes
-  // rewrite them, so one copy per code is enough.
+  // rewrite them, so one copy per code is enough. alpha(S0 - 6) and
+  // beta(S0 + 6) start the dummy passes in the same way.
   nii_vec_t [1:0] alpha_mid_q;
   nii_vec_t [1:0] beta_mid_q;
+  nii_vec_t [1:0] alpha_acq_q;
+  nii_vec_t [1:0] beta_acq_q;
   nii_vec_t [1:0] stream_end_q;
   nii_vec_t       stream_init_q;
   nii_vec_t [1:0] window_edge;
@@ -288,15 +291,20 @@ module dzg_siso
   // Stream metric LIFO
   // ===========================================================================
 
-  logic                pop_valid_l1;
-  logic                pop_seg_l1;
-  logic                pop_first_l1;
-  logic                pop_last_l1;
-  logic                pop_second_l1;
-  logic                pop_first_win_l1;
-  logic                pop_last_win_l1;
-  logic   [EntryW-1:0] pop_data_l1;
-  entry_t              pop_entry_l1;
+  logic                         pop_valid_l1;
+  logic                         pop_seg_l1;
+  logic                         pop_first_l1;
+  logic                         pop_last_l1;
+  logic                         pop_second_l1;
+  logic                         pop_first_win_l1;
+  logic                         pop_last_win_l1;
+  logic   [         EntryW-1:0] pop_data_l1;
+  entry_t                       pop_entry_l1;
+  logic                         rd_valid_l0;
+  logic                         rd_seg_l0;
+  logic   [$clog2(WIN_LEN)-1:0] rd_pos_l0;
+  logic                         rd_first_win_l0;
+  logic                         rd_second_win_l0;
 
   dzg_siso_lifo #(
       .WIDTH(EntryW)
@@ -317,10 +325,55 @@ module dzg_siso
       .lifo_pop_second    (pop_second_l1),
       .lifo_pop_first_win (pop_first_win_l1),
       .lifo_pop_last_win  (pop_last_win_l1),
-      .lifo_pop_data      (pop_data_l1)
+      .lifo_pop_data      (pop_data_l1),
+      .lifo_rd_valid      (rd_valid_l0),
+      .lifo_rd_seg        (rd_seg_l0),
+      .lifo_rd_pos        (rd_pos_l0),
+      .lifo_rd_first_win  (rd_first_win_l0),
+      .lifo_rd_second_win (rd_second_win_l0)
   );
 
   assign pop_entry_l1 = entry_t'(pop_data_l1);
+
+  // ===========================================================================
+  // Acquired stream starts
+  // ===========================================================================
+
+  // Each segment's first stream metrics are recomputed from a start acquired
+  // over the other segment's first reads. The LLR unit takes them from the
+  // side buffer in place of the LIFO entry.
+  logic                        side_use_l1;
+  logic                        pop_acq_l1;
+  logic [STATES-1:1][SM_W-1:0] side_metric_l1;
+  logic [STATES-1:1][SM_W-1:0] stream_l1;
+
+  dzg_siso_start #(
+      .BM_W(BM_W)
+  ) u_start (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_alg            (cfg_q.alg),
+      .cfg_first_of_code  (cfg_q.first_of_code),
+      .cfg_s0             (cfg_q.geom.s0),
+      .cfg_s1             (cfg_q.geom.s1),
+      .start_in_valid     (ctrl_b1.valid),
+      .start_in_seg       (ctrl_b1.seg),
+      .start_in_seg_first (ctrl_b1.seg_first),
+      .start_in_acq       ({alpha_acq_q[cfg_q.code], beta_acq_q[cfg_q.code]}),
+      .start_in_bm_sys    (bm_sys_b1),
+      .start_in_bm_par    (bm_par_b1),
+      .start_in_bm_both   (bm_both_b1),
+      .start_rd_valid     (rd_valid_l0),
+      .start_rd_seg       (rd_seg_l0),
+      .start_rd_pos       (rd_pos_l0),
+      .start_rd_first_win (rd_first_win_l0),
+      .start_rd_second_win(rd_second_win_l0),
+      .start_out_use      (side_use_l1),
+      .start_out_metric   (side_metric_l1),
+      .start_out_acq      (pop_acq_l1)
+  );
+
+  assign stream_l1 = side_use_l1 ? side_metric_l1 : pop_entry_l1.metric;
 
   // ===========================================================================
   // Acquisition step
@@ -383,19 +436,23 @@ module dzg_siso
 
   // The first window's pass ends at S0, and one step before the end of any
   // other window's pass gives the entry of the window above (segment 0,
-  // alpha(lo - 1)) or below (segment 1, beta(b + 1))
+  // alpha(lo - 1)) or below (segment 1, beta(b + 1)). The pass over read
+  // index 6 gives alpha(S0 - 6) or beta(S0 + 6).
   logic [2:1] window_mid_d;
   logic [2:1] window_nii_d;
+  logic [2:1] window_acq_d;
   logic [2:1] window_seg_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_mid_d <= '0;
       window_nii_d <= '0;
+      window_acq_d <= '0;
       window_seg_d <= '0;
     end else begin
       window_mid_d <= {window_mid_d[1], pop_valid_l1 && pop_last_l1 && pop_first_win_l1};
       window_nii_d <= {window_nii_d[1], pop_valid_l1 && pop_second_l1 && !pop_first_win_l1};
+      window_acq_d <= {window_acq_d[1], pop_acq_l1};
       window_seg_d <= {window_seg_d[1], pop_seg_l1};
     end
   end
@@ -404,6 +461,10 @@ module dzg_siso
     if (window_mid_d[2] && window_valid_out) begin
       if (!window_seg_d[2]) alpha_mid_q[cfg_q.code] <= boundary_of(window_metric_out);
       else beta_mid_q[cfg_q.code] <= boundary_of(window_metric_out);
+    end
+    if (window_acq_d[2] && window_valid_out) begin
+      if (!window_seg_d[2]) alpha_acq_q[cfg_q.code] <= boundary_of(window_metric_out);
+      else beta_acq_q[cfg_q.code] <= boundary_of(window_metric_out);
     end
     if (window_nii_d[2] && window_valid_out) begin
       siso_nii_wr_data <= boundary_of(window_metric_out);
@@ -426,7 +487,7 @@ module dzg_siso
       .cfg_alg         (cfg_q.alg),
       .llr_in_valid    (pop_valid_l1),
       .llr_in_down     (!pop_seg_l1),
-      .llr_in_stream   (pop_entry_l1.metric),
+      .llr_in_stream   (stream_l1),
       .llr_in_window   (window_l1),
       .llr_in_bm_sys   (pop_entry_l1.bm_sys),
       .llr_in_par      (pop_entry_l1.par),

@@ -21,6 +21,7 @@ rtl/dzg_siso_bmu.sv
 rtl/dzg_siso_acs.sv
 rtl/dzg_siso_lifo.sv
 rtl/dzg_siso_llr.sv
+rtl/dzg_siso_start.sv
 rtl/dzg_siso.sv
 rtl/dzg_egress_crc.sv
 rtl/dzg_egress_out.sv
