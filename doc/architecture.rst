@@ -151,7 +151,7 @@ and W + 47 for odd W, within the K/N + 48 target.
 -------------------
 
 A worker retires one trellis step per cycle, alternating segments. Each of its
-three recursions (stream, acquisition, window pass) is a two-stage
+four recursions (stream, acquisition, window pass, start) is a two-stage
 add-compare-select-offset pipeline that holds one step of each segment and
 computes alpha or beta as the segment of the cycle asks. The direction is
 fixed per segment, so the select costs one multiplexer ahead of the adders.
@@ -162,6 +162,8 @@ Recursion          Segment 0 (down)             Segment 1 (up)
 Stream             beta, from beta(S0)          alpha, from alpha(S0)
 Acquisition step   alpha, over step lo - 1      beta, over step b
 Window pass        alpha, ascending in window   beta, descending in window
+Start              beta, dummy over S0 + 5 to   alpha, dummy over S0 - 6 to
+                   S0, then fix-up downward     S0 - 1, then fix-up upward
 =================  ===========================  ===========================
 
 * The stream runs as the steps arrive and pushes its metric with the step
@@ -175,9 +177,39 @@ Window pass        alpha, ascending in window   beta, descending in window
   (swapped in segment 0) and produces E, the pass-through systematic LLR and
   the hard decision.
 
+* The start recursion (``dzg_siso_start``) computes the acquired stream
+  starts of the interface specification, section 4.8. Each segment keeps the
+  branch metrics of its first eight reads in a buffer. The other segment's
+  six-step dummy pass starts with the sixth of them, taken from the step
+  input, and replays the rest from the buffer. The segment's own eight
+  fix-up steps then replay the buffer from entry 0. The acquired start and
+  the eight fix-up results go to a side buffer of nine normalized metrics
+  per segment, which the LLR pipeline reads in place of the LIFO entry's
+  stream metric for the steps that the rule names. The two segments issue in
+  cycles of opposite parity.
+
 SISO_LAT is the number of cycles from the input of the first step of window
 w + 1 (the acquisition step) to the output of window w's last step. The same
 offset holds for the last window of a segment, which has no acquisition step.
+
+The following table gives the start recursion's schedule in cycles at the
+recursion input, with cycle 0 the input of segment 0's first step. Segment 0
+reads in even cycles and segment 1 in odd cycles, one slot later for odd W.
+
+==========================================  =========  ======================
+Event                                       Segment 1  Segment 0 (even / odd
+                                                       W)
+==========================================  =========  ======================
+Dummy pass starts                           10         11 / 13
+Acquired start in side entry 0              23         24 / 26
+Side entry 8 written                        42         43 / 45
+First read of entry 8, full first window    48 / 50    47
+==========================================  =========  ======================
+
+The tightest case is segment 0 at odd W with a full first window, two cycles
+ahead of its read. A first window of fewer than 16 steps would be read
+earlier than its entries are ready, which is why the specification does not
+use the fix-up for its steps.
 
 3.4 Boundary values and NII
 ---------------------------
@@ -208,6 +240,12 @@ from the window pass over that window. One copy is enough because each entry
 is read by the acquisition step one window before the window pass rewrites
 it. In the first half-iteration of each decoder the workers use the uniform
 vector instead of any stored value.
+
+The dummy passes start from alpha(S0 - 6) and beta(S0 + 6), kept per decoder
+in one copy inside each worker beside alpha(S0) and beta(S0). The window
+passes capture them at their steps over S0 - 7 and S0 + 6. The dummy pass
+reads its value by cycle 13, and the window pass rewrites it at cycle 18 at
+the earliest (a first window of seven steps), so one copy is enough.
 
 3.5 CRC early stop
 ------------------
@@ -294,16 +332,9 @@ of an acquisition step, and that a stream metric or dummy result is ready
 two cycles after the input of its last step, plus one register when it
 crosses to a neighbour.
 
-In the specified schedule the sixth input of a dummy pass arrives 10 or 11
-cycles after the first slot of the half-iteration, and the fixed-up metric
-of step j of a segment (j = 0 to 8, counted from S0) is ready about 24 + 2j
-cycles after it. A full first window pops its step j at about 62 - 2j, so
-nine steps meet the deadline with margin. A first window of f < 16 steps
-pops at about 4f - 1 - 2j, too early for some steps, so such a window keeps
-the stream's metrics throughout, while its second-window steps among the
-nine, popped at least 32 cycles later, use the fixed-up ones. At K = 1,024
-every first window is full at 1, 8, 16 and 32 workers, so this exception
-does not act in the study.
+The deadlines of the fix-up are given in section 3.3. At K = 1,024 every
+first window is full at 1, 8, 16 and 32 workers, so the first-window
+exception does not act in the study.
 
 The following table gives the results of the study run of the accuracy
 script (``accuracy.py --study``) at K = 1,024, rate 1/3, six iterations,
@@ -323,11 +354,11 @@ given for W = 32, W = 33 and K = 40 (N = 1, W = 40), against limits of 80,
 Schedule                         Fixed    Fixed gap  Fixed gap       Float gap   Cycles       Added per worker
                                  (dB)     (dB)       range (dB)      (dB)
 ===============================  =======  =========  ==============  ==========  ===========  ===============================
-Specified, 32 workers            0.645    0.117      0.096 to 0.149  0.094       78, 80, 86   As mirror, with a dummy and
-                                                                                              fix-up ACSO, 6- and 9-entry
-                                                                                              input buffers and a 9 x 70-bit
-                                                                                              side buffer per segment, and
-                                                                                              4 x 49 bits of stored vectors
+Specified, 32 workers            0.645    0.117      0.096 to 0.149  0.094       78, 80, 86   As mirror, with a start ACSO,
+                                                                                              an 8 x 24-bit input buffer and
+                                                                                              a 9 x 70-bit side buffer per
+                                                                                              segment, and 4 x 49 bits of
+                                                                                              stored vectors
 Specified, 16 workers            0.687    0.159      0.128 to 0.180  \-          \-           \-
 Specified, 8 workers             0.708    0.181      0.170 to 0.194  \-          \-           \-
 Specified, 1 worker              0.725    0.197      0.184 to 0.212  \-          \-           \-
