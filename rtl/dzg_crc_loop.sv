@@ -389,7 +389,7 @@ module dzg_crc_loop
       crc_iterctl_pass    <= 1'b0;
     end else begin
       crc_iterctl_verdict <= acc_done_q && !iterctl_crc_setup;
-      crc_iterctl_pass    <= acc_done_q && (acc_q == '0);
+      crc_iterctl_pass    <= acc_done_q && !iterctl_crc_setup && (acc_q == '0);
     end
   end
 

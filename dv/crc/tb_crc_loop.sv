@@ -221,10 +221,9 @@ module tb;
     end
   endtask
 
-  task automatic run_job(input int k, input bit [CRC_W-1:0] poly, input int setup_gap,
-                         input bit fixed);
+  // setup pulse of a job, from the next falling edge
+  task automatic start_job(input int k, input bit [CRC_W-1:0] poly);
     geom_t geom;
-    int    kind;
     geom    = geom_of_k(K_W'(k));
     job_k   = k;
     workers = 1 << geom.n_log2;
@@ -236,8 +235,15 @@ module tb;
     @(negedge clk);
     crc_setup = 1'b0;
     crc_poly  = CRC_W'($urandom);
+  endtask
+
+  task automatic run_halves(input int k, input bit [CRC_W-1:0] poly, input int halves,
+                            input int setup_gap, input bit fixed);
+    geom_t geom;
+    int    kind;
+    geom = geom_of_k(K_W'(k));
     repeat (setup_gap) @(negedge clk);
-    for (int h = 1; h <= 4; h++) begin
+    for (int h = 1; h <= halves; h++) begin
       if (h == 1) kind = 1;
       else if (fixed && h == 3) kind = 2;
       else kind = $urandom_range(0, 2);
@@ -263,6 +269,90 @@ module tb;
     in_d2     = 0;
   endtask
 
+  task automatic run_job(input int k, input bit [CRC_W-1:0] poly, input int setup_gap,
+                         input bit fixed);
+    start_job(k, poly);
+    run_halves(k, poly, 4, setup_gap, fixed);
+  endtask
+
+  // ===========================================================================
+  // Next job's setup during a combine
+  // ===========================================================================
+
+  // A job stopped by agreement after a D1 leaves its combine running, and the
+  // next job's setup may land in any cycle of it. The combine is then dropped,
+  // and the pass must never show without the verdict, which is due N + 4
+  // cycles after the last D1 output.
+  int lone_passes = 0;
+  int setup_cycle = -1;
+  int setup_hits = 0;
+
+  always @(posedge clk) begin
+    if (crc_setup) setup_cycle <= cycle;
+    if (rst_n && pass && !verdict) begin
+      $error("pass without a verdict in cycle %0d", cycle);
+      lone_passes++;
+      errors++;
+    end
+  end
+
+  // Job k stops after D1 3, which holds a codeword, and job next_k is set up
+  // `delay` cycles after the last output of that D1
+  task automatic run_stopped_job(input int k, input bit [CRC_W-1:0] poly, input int next_k,
+                                 input bit [CRC_W-1:0] next_poly, input int delay);
+    geom_t geom;
+    int    last_out;
+    int    verdict_due;
+    int    verdicts_before;
+    int    late_verdicts;
+    geom = geom_of_k(K_W'(k));
+    start_job(k, poly);
+    run_halves(k, poly, 2, 2, 1);
+
+    fill_bits(k, poly, 1);
+    expect_rem      = serial_crc(k, poly);
+    expect_pending  = 1;
+    verdicts_before = verdicts;
+    fork
+      begin
+        run_half(geom, 1);
+        crc_check = 1'b0;
+      end
+      begin
+        int outputs = 0;
+        while (outputs < int'(geom.w)) begin
+          @(posedge clk);
+          if (hard_valid[0]) outputs++;
+        end
+        last_out    = cycle;
+        verdict_due = last_out + workers + 4;
+        repeat (delay - 1) @(posedge clk);
+        start_job(next_k, next_poly);
+      end
+    join
+
+    if (setup_cycle != last_out + delay) begin
+      $error("K %0d: setup landed in cycle %0d, meant for %0d", k, setup_cycle, last_out + delay);
+      errors++;
+    end
+    late_verdicts = verdicts - verdicts_before;
+    if (setup_cycle > verdict_due && late_verdicts != 1) begin
+      $error("K %0d: %0d verdicts for D1 3 with the setup %0d cycles after its last output", k,
+             late_verdicts, delay);
+      errors++;
+    end
+    // the dropped combine gives no verdict after the setup
+    if (setup_cycle < verdict_due && late_verdicts != 0) begin
+      $error("K %0d: verdict for D1 3 after the next setup, %0d cycles after its last output", k,
+             delay);
+      errors++;
+    end
+    if (setup_cycle == verdict_due) setup_hits++;
+    expect_pending = 0;
+
+    run_halves(next_k, next_poly, 2, 2, 1);
+  endtask
+
   // ===========================================================================
   // Cases
   // ===========================================================================
@@ -271,6 +361,28 @@ module tb;
   int                fixed_k   [];
   bit    [CRC_W-1:0] polys     [] = '{24'h864CFB, 24'h800063, 24'h5D6DCA, 24'hC00000};
   string             test_name;
+
+  // stopped jobs, each followed by the next one in the list
+  int                stop_k    [] = '{48, 416, 1088, 6144};
+
+  task automatic run_setup_sweep();
+    foreach (stop_k[i]) begin
+      geom_t geom;
+      int    hits;
+      geom = geom_of_k(K_W'(stop_k[i]));
+      hits = setup_hits;
+      for (int delay = 1; delay <= (1 << geom.n_log2) + 8; delay++) begin
+        run_stopped_job(stop_k[i], polys[i%polys.size()], stop_k[(i+1)%stop_k.size()],
+                        polys[(i+1)%polys.size()], delay);
+      end
+      if (setup_hits != hits + 1) begin
+        $error("K %0d: no setup landed in the verdict cycle", stop_k[i]);
+        errors++;
+      end
+    end
+    $display("tb_crc_loop: %0d verdicts, %0d setups in the verdict cycle, %0d passes without one",
+             verdicts, setup_hits, lone_passes);
+  endtask
 
   initial begin
     int jobs;
@@ -281,6 +393,16 @@ module tb;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    if ($test$plusargs("SETUP_IN_COMBINE")) begin
+      run_setup_sweep();
+      if (errors != 0) begin
+        $display("TEST %s FAIL", test_name);
+        $fatal(1, "%0d errors", errors);
+      end
+      $display("TEST %s PASS", test_name);
+      $finish;
+    end
 
     foreach (fixed_k[i]) run_job(fixed_k[i], polys[i%polys.size()], 2, 1);
     for (int n = 0; n < jobs; n++) begin
