@@ -31,11 +31,19 @@ module dzg_hb_delay_checker
     input logic      [$clog2(DEPTH)-1:0] rd_row
 );
 
-  logic checks_on;
+  // Checks start one cycle after a reset. The initializers keep them off until
+  // a reset edge is seen, because under a random start state rst_n can read
+  // high at the first clock edge, before the synchronizer has cleared.
+  logic reset_seen = 1'b0;
+  logic checks_on = 1'b0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) checks_on <= 1'b0;
-    else checks_on <= 1'b1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      checks_on  <= 1'b0;
+    end else begin
+      checks_on <= reset_seen;
+    end
   end
 
   // ===========================================================================
@@ -73,7 +81,7 @@ module dzg_hb_delay_checker
   int      d2_run_q          [      2];
   int      d2_left_q         [      2];
   bit      last_d2_q         [      2];
-  int      queue_errors = 0;
+  int      queue_errors;
   longint  cycle = 0;
   longint  d2_start_q        [      2];
   int      drop_lag_max = -1;
@@ -99,6 +107,7 @@ module dzg_hb_delay_checker
       d2_run_q    <= '{0, 0};
       d2_left_q   <= '{0, 0};
       last_d2_q   <= '{0, 0};
+      queue_errors = 0;
     end else begin
       shadow_t oldest;
       bit      dropped;

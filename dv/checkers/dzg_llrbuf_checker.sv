@@ -52,24 +52,39 @@ module dzg_llrbuf_checker
   assign state_of_read    = rd_half ? half_state_1 : half_state_0;
   assign state_of_release = iterctl_llrbuf_release_half ? half_state_1 : half_state_0;
 
+  // Checks start one cycle after a reset. The initializers keep them off until
+  // a reset edge is seen, because under a random start state rst_n can read
+  // high at the first clock edge, before the synchronizer has cleared.
+  logic reset_seen = 1'b0;
+  logic checks_on = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      checks_on  <= 1'b0;
+    end else begin
+      checks_on <= reset_seen;
+    end
+  end
+
   // ===========================================================================
   // Ownership
   // ===========================================================================
 
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     ingress_llrbuf_claim |-> llrbuf_ingress_free);
 
   a_release_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     iterctl_llrbuf_release |-> (state_of_release != HalfFree));
 
   a_write_loading :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     ingress_llrbuf_wr_valid |-> (state_of_write == HalfLoading));
 
   a_read_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     rd_valid_q |-> (state_of_read == HalfDecoding));
 
   // ===========================================================================
@@ -77,10 +92,10 @@ module dzg_llrbuf_checker
   // ===========================================================================
 
   a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) (ram_wr_en & ram_rd_en) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (ram_wr_en & ram_rd_en) == '0);
 
   a_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     !(trig_sys && par_due) && !(init_busy && (trig_sys || par_due)));
 
   // the tail stands in only for the last row of a word in the segment's direction
@@ -92,7 +107,7 @@ module dzg_llrbuf_checker
                         || ((buf_tag[deliver_seg][1] != deliver_row[4]) && deliver_slot_used[1]);
 
   a_tail_last_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     deliver_valid && deliver_tail |-> deliver_row[3:0] == (deliver_seg ? 4'hF : 4'h0));
 
   // ===========================================================================
@@ -130,7 +145,7 @@ module dzg_llrbuf_checker
       ld_word <= rd_word;
       ld_seg  <= rd_seg;
       ld_slot <= rd_slot;
-      if (ld_valid) begin
+      if (checks_on && ld_valid) begin
         a_load_requested :
         assert (ld_word >= 0)
         else $error("word load without a request");
@@ -140,20 +155,6 @@ module dzg_llrbuf_checker
       step_d[0] <= step;
       for (int stage = 1; stage < DeliverDelay; stage++) step_d[stage] <= step_d[stage-1];
     end
-  end
-
-  // Checks start one cycle after a reset has been seen. The initializer keeps
-  // the flag low under a random start state, before the first reset edge.
-  logic reset_seen = 1'b0;
-  logic checks_on = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) checks_on <= 1'b0;
-    else checks_on <= checks_on || reset_seen;
   end
 
   always @(posedge clk) begin
@@ -201,7 +202,7 @@ module dzg_llrbuf_checker
     end else begin
       for (int h = 0; h < 2; h++) begin
         for (int lane = 0; lane < NW; lane++) begin
-          if (ram_rd_en[h][lane]) begin
+          if (checks_on && ram_rd_en[h][lane]) begin
             a_read_written :
             assert (written[h][lane][rd_addr_q])
             else $error("read of unwritten word: half %0d lane %0d addr %0d", h, lane, rd_addr_q);

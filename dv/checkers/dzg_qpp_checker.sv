@@ -20,13 +20,19 @@ module dzg_qpp_checker
     input lanes_t           qpp_xbar_wr
 );
 
-  // Assertions start one cycle after reset release so that they never sample
-  // the asynchronous reset edge.
-  logic checks_on;
+  // Checks start one cycle after a reset. The initializers keep them off until
+  // a reset edge is seen, because under a random start state rst_n can read
+  // high at the first clock edge, before the synchronizer has cleared.
+  logic reset_seen = 1'b0;
+  logic checks_on = 1'b0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) checks_on <= 1'b0;
-    else checks_on <= 1'b1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      checks_on  <= 1'b0;
+    end else begin
+      checks_on <= reset_seen;
+    end
   end
 
   // ===========================================================================

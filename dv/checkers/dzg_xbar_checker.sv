@@ -20,15 +20,18 @@ module dzg_xbar_checker
     input ext_word_t [    NW-1:0] xbar_extmem_wr_data
 );
 
-  // Checks start one cycle after reset release, so the assertions do not
-  // sample rst_n, which the design uses as an asynchronous reset.
-  logic checks_on;
+  // Checks start one cycle after a reset. The initializers keep them off until
+  // a reset edge is seen, because under a random start state rst_n can read
+  // high at the first clock edge, before the synchronizer has cleared.
+  logic reset_seen = 1'b0;
+  logic checks_on = 1'b0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      checks_on <= 1'b0;
+      reset_seen <= 1'b1;
+      checks_on  <= 1'b0;
     end else begin
-      checks_on <= 1'b1;
+      checks_on <= reset_seen;
     end
   end
 

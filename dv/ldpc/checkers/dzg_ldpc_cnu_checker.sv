@@ -64,6 +64,17 @@ module dzg_ldpc_cnu_checker
     input logic            [        2:0] push_copy_valid
 );
 
+  // A random start state is not checked before the first reset, because rst_n
+  // can read high at the first clock edge, before the synchronizer has cleared.
+  logic reset_seen = 1'b0;
+  logic checks_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checks_live = rst_n && reset_seen;
+
   // ===========================================================================
   // Bookkeeping
   // ===========================================================================
@@ -100,7 +111,7 @@ module dzg_ldpc_cnu_checker
         issued.push_back('{bank: ctrl_cnu_edge.bank, col: ctrl_cnu_edge.col,
                          shift: ctrl_cnu_edge.shift, last: ctrl_cnu_edge.last});
       end
-      if (cnu_ctrl_write_valid) begin
+      if (reset_seen && cnu_ctrl_write_valid) begin
         if (issued.size() == 0) begin
           $error("write event with no edge in flight");
         end else begin
@@ -127,21 +138,23 @@ module dzg_ldpc_cnu_checker
   // ===========================================================================
 
   a_shift_with_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) shift_cnu_valid == e3_valid);
+  assert property (@(posedge clk) disable iff (!checks_live) shift_cnu_valid == e3_valid);
 
   // The early tag is the E2 tag of the next cycle
   a_early_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_cnu_valid == $past(
+  assert property (@(posedge clk) disable iff (!checks_live) ctrl_cnu_valid == $past(
       ctrl_cnu_early_valid
   ) && !(ctrl_cnu_valid && (ctrl_cnu_edge != $past(
       ctrl_cnu_early_edge
   ))));
 
   a_wr_with_event :
-  assert property (@(posedge clk) disable iff (!rst_n) cnu_appmem_wr_valid |-> cnu_ctrl_write_valid);
+  assert property (@(posedge clk) disable iff (!checks_live)
+      cnu_appmem_wr_valid |-> cnu_ctrl_write_valid);
 
   a_layer_with_write :
-  assert property (@(posedge clk) disable iff (!rst_n) cnu_ctrl_layer_valid |-> cnu_ctrl_write_valid);
+  assert property (@(posedge clk) disable iff (!checks_live)
+      cnu_ctrl_layer_valid |-> cnu_ctrl_write_valid);
 
   // ===========================================================================
   // V2C FIFO
@@ -149,28 +162,29 @@ module dzg_ldpc_cnu_checker
 
   // A push at the full count would land on the row that is read next
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_count < FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!checks_live) fifo_push |-> fifo_count < FIFO_DEPTH);
 
   a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_count > 0);
+  assert property (@(posedge clk) disable iff (!checks_live) fifo_pop |-> fifo_count > 0);
 
   // ===========================================================================
   // Record queue and layer order
   // ===========================================================================
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     layer_formed |-> queue_count - int'(queue_pop) < LAYERS_INFLIGHT);
 
   a_queue_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) u1_valid |-> queue_count > 0);
+  assert property (@(posedge clk) disable iff (!checks_live) u1_valid |-> queue_count > 0);
 
   a_avail_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (avail <= AvailW'(LAYERS_INFLIGHT)) && !(layer_formed && avail == AvailW'(LAYERS_INFLIGHT)));
 
   a_write_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n) cnu_ctrl_write_valid |-> records_ahead > 0);
+  assert property (@(posedge clk) disable iff (!checks_live)
+      cnu_ctrl_write_valid |-> records_ahead > 0);
 
   // ===========================================================================
   // Speculative layer and verdict
@@ -179,45 +193,47 @@ module dzg_ldpc_cnu_checker
   // The verdict may lead the layer's first tag by up to the two cycles from
   // issue to E2, and at most one speculative layer is open at a time.
   a_verdict_single :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_cnu_verdict_valid |-> !verdict_have);
+  assert property (@(posedge clk) disable iff (!checks_live)
+      ctrl_cnu_verdict_valid |-> !verdict_have);
 
   a_verdict_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     ctrl_cnu_verdict_valid && spec_balance + int'(spec_first) < 1 |-> ##[1:2] spec_first);
 
   a_spec_one_open :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_first |-> spec_balance <= 0);
+  assert property (@(posedge clk) disable iff (!checks_live) spec_first |-> spec_balance <= 0);
 
   a_spec_balance :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_balance >= -1 && spec_balance <= 1);
+  assert property (@(posedge clk) disable iff (!checks_live)
+      spec_balance >= -1 && spec_balance <= 1);
 
   // ===========================================================================
   // FIFO and queue state against the counts
   // ===========================================================================
 
   a_fifo_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (int'(fill) == fifo_count) && (push_ptr - pop_ptr == FIFO_PTR_W'(fifo_count)));
 
   a_fifo_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (push_onehot == FIFO_DEPTH'(1) << push_ptr) && (pop_onehot == FIFO_DEPTH'(1) << pop_ptr));
 
   // The head register is a copy of the tag entry at the read pointer
   a_fifo_head :
-  assert property (@(posedge clk) disable iff (!rst_n) fill != '0 |-> head_ok);
+  assert property (@(posedge clk) disable iff (!checks_live) fill != '0 |-> head_ok);
 
   a_queue_avail :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     queue_count == int'(avail) + int'(u1_valid && u1_last));
 
   a_queue_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (int'(queue_rd) < LAYERS_INFLIGHT)
     && (int'(queue_wr) == (int'(queue_rd) + queue_count) % LAYERS_INFLIGHT));
 
   a_records_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     records_ahead == queue_count + int'(cnu_ctrl_layer_valid));
 
   // ===========================================================================
@@ -226,7 +242,7 @@ module dzg_ldpc_cnu_checker
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_copy
     a_e3_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_live)
       (e3_copy_valid[copy] == e3_valid)
       && (!e3_valid || ((e3_copy_index[copy] == e3_edge.index)
                         && (e3_copy_onehot[copy] == DEG_MAX'(1) << e3_edge.index)
@@ -234,19 +250,19 @@ module dzg_ldpc_cnu_checker
                         && (e3_copy_first_iter[copy] == e3_edge.first_iter))));
 
     a_u1_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_live)
       (u1_copy_queue_sel[copy] == LAYERS_INFLIGHT'(1) << queue_rd)
       && (!u1_valid || ((u1_copy_index[copy] == u1_index) && (u1_copy_bank[copy] == u1_bank))));
 
     a_fifo_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_live)
       (fifo_copy_rd_en[copy] == (fill != '0)) && (fifo_copy_rd_addr[copy] == pop_ptr)
       && (fifo_copy_wr_addr[copy] == push_ptr) && (fifo_copy_wr_en[copy] == e3_valid));
   end
 
   // copies of the push valid in the update side
   a_push_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     push_copy_valid == {3{e3_valid}});
 
   // ===========================================================================
@@ -255,21 +271,22 @@ module dzg_ldpc_cnu_checker
 
   // The edge ahead of a first edge is a last edge
   a_first_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     ctrl_cnu_valid && ctrl_cnu_edge.first && e3_valid |-> e3_edge.last);
 
   // A held record has nothing behind it past E2 but the next layer's first
   // edge
   a_wb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     wb_hold |-> wb_valid && !e3_valid && !layer_formed && (!ctrl_cnu_valid || ctrl_cnu_edge.first));
 
   a_wb_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     wb_load |-> !wb_valid || wb_write || wb_cancel);
 
   a_read_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req && wb_valid |-> rd_row != wb_row);
+  assert property (@(posedge clk) disable iff (!checks_live)
+      rd_req && wb_valid |-> rd_row != wb_row);
 
 endmodule
 

@@ -73,6 +73,17 @@ module dzg_ldpc_ctrl_checker
   localparam logic [2:0] SlotFree = 3'd0;
   localparam int ShadowDepth = 8;
 
+  // A random start state is not checked before the first reset, because rst_n
+  // can read high at the first clock edge, before the synchronizer has cleared.
+  logic reset_seen = 1'b0;
+  logic checks_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checks_live = rst_n && reset_seen;
+
   // read by the testbench at the end of a run
   int   failures = 0;
 
@@ -115,7 +126,7 @@ module dzg_ldpc_ctrl_checker
   // ===========================================================================
 
   f_issue_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_appmem_rd_valid && pending_q[ctrl_appmem_rd_bank][ctrl_appmem_rd_col]))
   else begin
     failures++;
@@ -123,7 +134,8 @@ module dzg_ldpc_ctrl_checker
   end
 
   a_issue_sets_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_appmem_rd_valid |=> pending_q[$past(
+  assert property (@(posedge clk) disable iff (!checks_live)
+      ctrl_appmem_rd_valid |=> pending_q[$past(
       ctrl_appmem_rd_bank
   )][$past(
       ctrl_appmem_rd_col
@@ -134,7 +146,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_issue_sets_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(issue_hist_q[0] && !pending_q[issue_bank_hist_q[0]][issue_col_hist_q[0]]))
   else begin
     failures++;
@@ -142,7 +154,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_write_was_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(cnu_ctrl_write_valid && !pending_q[cnu_ctrl_write.bank][cnu_ctrl_write.col]))
   else begin
     failures++;
@@ -150,7 +162,8 @@ module dzg_ldpc_ctrl_checker
   end
 
   a_write_clears_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) cnu_ctrl_write_valid |=> !pending_q[$past(
+  assert property (@(posedge clk) disable iff (!checks_live)
+      cnu_ctrl_write_valid |=> !pending_q[$past(
       cnu_ctrl_write.bank
   )][$past(
       cnu_ctrl_write.col
@@ -161,7 +174,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_write_clears_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(write_hist_q && pending_q[write_bank_hist_q][write_col_hist_q]))
   else begin
     failures++;
@@ -180,7 +193,7 @@ module dzg_ldpc_ctrl_checker
                           && (cnu_ctrl_write.col == COL_W'(c));
 
       a_write_before_reissue :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checks_live)
         issue_here |=> !issue_here until_with write_here)
       else begin
         failures++;
@@ -190,7 +203,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_pending_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+  assert property (@(posedge clk) disable iff (!checks_live) $countones(
       pending_q
   ) == 32'(edges_inflight_q))
   else begin
@@ -199,7 +212,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_start_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(issue_job_valid && issue_job_first && (pending_q[issue_job_bank] != '0)))
   else begin
     failures++;
@@ -207,7 +220,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_accept_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(accept_good && ((slot_state_q[ingress_ctrl_desc.bank] != SlotFree)
                       || (pending_q[ingress_ctrl_desc.bank] != '0)
                       || (edges_out_q[ingress_ctrl_desc.bank] != '0))))
@@ -221,21 +234,23 @@ module dzg_ldpc_ctrl_checker
   // ===========================================================================
 
   f_edges_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(edges_inflight_q) <= EDGES_INFLIGHT)
+  assert property (@(posedge clk) disable iff (!checks_live)
+      32'(edges_inflight_q) <= EDGES_INFLIGHT)
   else begin
     failures++;
     $error("%m");
   end
 
   f_layers_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(layers_inflight_q) <= LAYERS_INFLIGHT)
+  assert property (@(posedge clk) disable iff (!checks_live)
+      32'(layers_inflight_q) <= LAYERS_INFLIGHT)
   else begin
     failures++;
     $error("%m");
   end
 
   f_edges_per_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     8'(edges_out_q[0]) + 8'(edges_out_q[1]) == 8'(edges_inflight_q))
   else begin
     failures++;
@@ -243,7 +258,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_layers_per_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     3'(layers_out_q[0]) + 3'(layers_out_q[1]) == 3'(layers_inflight_q))
   else begin
     failures++;
@@ -251,7 +266,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_edges_full_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !((32'(edges_inflight_q) == EDGES_INFLIGHT) && ctrl_appmem_rd_valid))
   else begin
     failures++;
@@ -263,7 +278,7 @@ module dzg_ldpc_ctrl_checker
   // ===========================================================================
 
   f_delta_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_shift_valid && (ctrl_shift_delta >= ctrl_shift_z)))
   else begin
     failures++;
@@ -271,7 +286,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   a_e0_to_e2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     ctrl_appmem_rd_valid |-> ##2 ctrl_cnu_valid
                              && (ctrl_cnu_edge.bank == $past(
       ctrl_appmem_rd_bank, 2
@@ -284,7 +299,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_e0_to_e2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(issue_hist_q[1] && !(ctrl_cnu_valid && (ctrl_cnu_edge.bank == issue_bank_hist_q[1])
                            && (ctrl_cnu_edge.col == issue_col_hist_q[1]))))
   else begin
@@ -293,7 +308,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   a_e1_follows_e0 :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_shift_valid == $past(
+  assert property (@(posedge clk) disable iff (!checks_live) ctrl_shift_valid == $past(
       ctrl_appmem_rd_valid
   ))
   else begin
@@ -302,7 +317,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_e1_follows_e0 :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_shift_valid == issue_hist_q[0])
+  assert property (@(posedge clk) disable iff (!checks_live) ctrl_shift_valid == issue_hist_q[0])
   else begin
     failures++;
     $error("%m");
@@ -310,7 +325,7 @@ module dzg_ldpc_ctrl_checker
 
   // The early tag is the E2 tag of the next cycle
   a_early_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_cnu_valid == $past(
+  assert property (@(posedge clk) disable iff (!checks_live) ctrl_cnu_valid == $past(
       ctrl_cnu_early_valid
   ) && !(ctrl_cnu_valid && (ctrl_cnu_edge != $past(
       ctrl_cnu_early_edge
@@ -322,7 +337,7 @@ module dzg_ldpc_ctrl_checker
 
   // Every issue reads the APP word that was requested a cycle earlier
   a_early_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_appmem_rd_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!checks_live) ctrl_appmem_rd_valid |-> $past(
       ctrl_appmem_early_valid
   ) && (ctrl_appmem_rd_bank == $past(
       ctrl_appmem_early_bank
@@ -336,7 +351,8 @@ module dzg_ldpc_ctrl_checker
 
   // The APP row read in a cycle is never pending, so no write lands on it
   a_early_read_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_appmem_early_valid |=> !pending_q[$past(
+  assert property (@(posedge clk) disable iff (!checks_live)
+      ctrl_appmem_early_valid |=> !pending_q[$past(
       ctrl_appmem_early_bank
   )][$past(
       ctrl_appmem_early_col
@@ -347,7 +363,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_graph_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(side_valid_q[GRAPH_LAT-1] && !graph_ctrl_valid))
   else begin
     failures++;
@@ -417,7 +433,7 @@ module dzg_ldpc_ctrl_checker
 
   // Each layer's edges once per iteration, in index order, layers in order
   f_edge_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_cnu_valid && prev_valid_q && !e2_job_first
       && !((ctrl_cnu_edge.bank == prev_edge_q.bank)
            && (e2_next_in_layer || e2_next_layer || e2_next_iter))))
@@ -427,7 +443,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_first_edge :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_cnu_valid && (ctrl_cnu_edge.first != (ctrl_cnu_edge.index == '0))))
   else begin
     failures++;
@@ -435,7 +451,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_iterations_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_cnu_valid && !e2_job_first && (e2_iter > slot_max_iter_q[ctrl_cnu_edge.bank])))
   else begin
     failures++;
@@ -443,7 +459,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(issue_job_valid && stopped_q && !issue_job_first))
   else begin
     failures++;
@@ -453,7 +469,7 @@ module dzg_ldpc_ctrl_checker
   // Only layer 0 after the first iteration may be speculative, and in stop
   // mode layer 1 waits for the verdict of the iteration before.
   f_spec_layer0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_cnu_valid && ctrl_cnu_edge.spec
       && ((ctrl_cnu_edge.layer != '0) || ctrl_cnu_edge.first_iter
           || !slot_stop_q[ctrl_cnu_edge.bank])))
@@ -463,7 +479,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_spec_whole_layer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_cnu_valid && prev_valid_q && !ctrl_cnu_edge.first
       && (ctrl_cnu_edge.spec != prev_edge_q.spec)))
   else begin
@@ -472,7 +488,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_layer1_after_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_cnu_valid && slot_stop_q[ctrl_cnu_edge.bank] && !ctrl_cnu_edge.first_iter
       && (ctrl_cnu_edge.layer == LAYER_W'(1)) && ctrl_cnu_edge.first
       && (32'(layer_events_q[ctrl_cnu_edge.bank])
@@ -502,14 +518,14 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_one_spec_layer :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_outstanding_q <= 2'd1)
+  assert property (@(posedge clk) disable iff (!checks_live) spec_outstanding_q <= 2'd1)
   else begin
     failures++;
     $error("%m");
   end
 
   f_verdict_for_spec :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_cnu_verdict_valid && (spec_outstanding_q == '0)))
   else begin
     failures++;
@@ -517,7 +533,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_verdict_after_layer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_cnu_verdict_valid && (spec_open_q || (ctrl_cnu_valid && ctrl_cnu_edge.spec))))
   else begin
     failures++;
@@ -559,7 +575,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_egress_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(egress_take && ((shadow_count_q == '0)
                       || (ctrl_egress_job.tag != shadow_tag_q[shadow_rd_q])
                       || (ctrl_egress_job.err != shadow_err_q[shadow_rd_q]))))
@@ -569,14 +585,14 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_shadow_room :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(shadow_count_q) <= ShadowDepth)
+  assert property (@(posedge clk) disable iff (!checks_live) 32'(shadow_count_q) <= ShadowDepth)
   else begin
     failures++;
     $error("%m");
   end
 
   f_egress_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(egress_hold_q && !(ctrl_egress_valid && (ctrl_egress_job == egress_job_q))))
   else begin
     failures++;
@@ -584,7 +600,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   a_egress_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     ctrl_egress_valid && !egress_ctrl_ready |=> ctrl_egress_valid && $stable(
       ctrl_egress_job
   ))
@@ -594,7 +610,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_rejected_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_egress_valid && (ctrl_egress_job.err != ERR_NONE)
       && ((ctrl_egress_job.iterations != '0) || ctrl_egress_job.converged)))
   else begin
@@ -603,7 +619,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_good_iterations :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_egress_valid && (ctrl_egress_job.err == ERR_NONE)
       && ((ctrl_egress_job.iterations == '0)
           || (ctrl_egress_job.iterations > slot_max_iter_q[ctrl_egress_job.bank]))))
@@ -613,7 +629,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_good_job_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ctrl_egress_valid && (ctrl_egress_job.err == ERR_NONE)
       && ((pending_q[ctrl_egress_job.bank] != '0) || (edges_out_q[ctrl_egress_job.bank] != '0)
           || (layers_out_q[ctrl_egress_job.bank] != '0))))
@@ -623,7 +639,8 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_regs_busy == (shadow_count_q != '0))
+  assert property (@(posedge clk) disable iff (!checks_live)
+      ctrl_regs_busy == (shadow_count_q != '0))
   else begin
     failures++;
     $error("%m");
@@ -650,7 +667,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_head_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !head_valid_q || (head_pending_q == pending_q[head_edge_q.bank][head_edge_q.col]))
   else begin
     failures++;
@@ -658,7 +675,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_early_history :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (early_hist_q == (head_valid_q && !head_pending_q))
     && (early_bank_hist_q == head_edge_q.bank) && (early_col_hist_q == head_edge_q.col))
   else begin
@@ -667,7 +684,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_edges_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     edges_full_q == (32'(edges_inflight_q) == EDGES_INFLIGHT))
   else begin
     failures++;
@@ -675,7 +692,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_layers_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     layers_full_q == (32'(layers_inflight_q) == LAYERS_INFLIGHT))
   else begin
     failures++;
@@ -683,7 +700,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_fetch_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (32'(credit_used_q) == 32'(fifo_count_q) + 32'($countones(side_valid_q)))
     && (credit_used_q <= 4'd8))
   else begin
@@ -692,7 +709,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_fetch_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (fifo_wr_ptr_q - fifo_rd_ptr_q == 3'(fifo_count_q)) && (fifo_count_q <= 4'd8))
   else begin
     failures++;
@@ -700,7 +717,7 @@ module dzg_ldpc_ctrl_checker
   end
 
   f_order_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (32'(order_count_q) == 32'(shadow_count_q)) && !(order_room_q && (order_count_q == 3'd4)))
   else begin
     failures++;
@@ -715,11 +732,12 @@ module dzg_ldpc_ctrl_checker
   int verdict_first = 0;
 
   always_ff @(posedge clk) begin
-    if (rst_n && issue_verdict_valid && !issue_spec_started) verdict_first++;
+    if (checks_live && issue_verdict_valid && !issue_spec_started) verdict_first++;
   end
 
   c_verdict_first :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_verdict_valid && !issue_spec_started);
+  cover property (@(posedge clk) disable iff (!checks_live)
+      issue_verdict_valid && !issue_spec_started);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -34,6 +34,17 @@ module dzg_polar_construct_checker
   localparam int ShadowW = $clog2(ShadowDepth);
   localparam int BuildSlack = 16;
 
+  // A random start state is not checked before the first reset, because rst_n
+  // can read high at the first clock edge, before the synchronizer has cleared.
+  logic reset_seen = 1'b0;
+  logic checks_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checks_live = rst_n && reset_seen;
+
   typedef enum logic [1:0] {
     MAP_FREE  = 2'd0,
     MAP_BUILD = 2'd1,
@@ -139,7 +150,7 @@ module dzg_polar_construct_checker
   // ===========================================================================
 
   a_desc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_construct_desc_valid && !construct_ingress_desc_ready |=>
       ingress_construct_desc_valid && $stable(
       ingress_construct_desc
@@ -147,18 +158,18 @@ module dzg_polar_construct_checker
   else $error("construct: ingress withdrew or changed a descriptor before it was taken");
 
   a_desc_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       desc_take && desc_good |-> (int'(ingress_construct_desc.n_log) >= N_MIN_LOG)
       && (int'(ingress_construct_desc.n_log) <= NMAX_LOG))
   else $error("construct: n_log %0d outside the build", $sampled(ingress_construct_desc.n_log));
 
   a_shadow_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       desc_take |-> shadow_count_q < (ShadowW + 1)'(ShadowDepth))
   else $error("construct: more than %0d descriptors inside", ShadowDepth);
 
   a_job_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       job_take |-> (shadow_count_q != '0) && (construct_sched_job == shadow_q[shadow_rd_q]))
   else
     $error(
@@ -172,7 +183,7 @@ module dzg_polar_construct_checker
     );
 
   a_job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       construct_sched_job_valid && !sched_construct_job_ready |=>
       construct_sched_job_valid && $stable(
       construct_sched_job
@@ -180,13 +191,13 @@ module dzg_polar_construct_checker
   else $error("construct: job withdrawn or changed before it was taken");
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) jobq_count_q <= ($clog2(
+  assert property (@(posedge clk) disable iff (!checks_live) jobq_count_q <= ($clog2(
       JOBQ_DEPTH + 1
   ))'(JOBQ_DEPTH))
   else $error("construct: job queue holds %0d", $sampled(jobq_count_q));
 
   a_queue_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       construct_sched_job_valid == (jobq_count_q != '0))
   else $error("construct: job valid does not match the queue count");
 
@@ -195,29 +206,29 @@ module dzg_polar_construct_checker
   // ===========================================================================
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_take && desc_good |-> alloc_free)
+  assert property (@(posedge clk) disable iff (!checks_live) desc_take && desc_good |-> alloc_free)
   else $error("construct: map %0d allocated before it was freed", $sampled(alloc_q));
 
   a_one_build :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_take && desc_good |-> !building_q)
+  assert property (@(posedge clk) disable iff (!checks_live) desc_take && desc_good |-> !building_q)
   else $error("construct: a second construction started");
 
   for (genvar m = 0; m < MAPS; m++) begin : g_map
     a_write_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_live)
         map_wr_valid[m] |-> building_q && (building_map_q == MAP_W'(m))
         && (map_state_q[m] == MAP_BUILD))
     else $error("construct: map %0d written outside its construction", m);
 
     a_free_owned :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_live)
         sched_construct_map_free_valid && (sched_construct_map_free_index == MAP_W'(m)) |->
         (map_state_q[m] == MAP_SCHED))
     else $error("construct: map %0d freed while not handed to sched", m);
   end
 
   a_free_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_construct_map_free_valid |-> int'(sched_construct_map_free_index) < MAPS)
   else $error("construct: free of map %0d", $sampled(sched_construct_map_free_index));
 
@@ -229,7 +240,7 @@ module dzg_polar_construct_checker
   // taken. The job is visible to sched in the cycle after its push, so the
   // count at the push must stay below the bound.
   a_build_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       building_q |-> building_cycles_q < ((1 << building_n_log_q) / 4 + BuildSlack))
   else
     $error(
@@ -241,7 +252,7 @@ module dzg_polar_construct_checker
     );
 
   a_push_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       jobq_push |-> building_q || (desc_take && !desc_good))
   else $error("construct: job pushed with no construction ending");
 
@@ -258,7 +269,7 @@ module dzg_polar_construct_checker
   assign queue_open = queue_fill < (ShadowW + 1)'(JOBQ_DEPTH);
 
   a_take_good :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_construct_desc_valid && desc_good && alloc_free && !building_q && queue_open |->
       construct_ingress_desc_ready)
   else
@@ -270,22 +281,22 @@ module dzg_polar_construct_checker
     );
 
   a_take_header_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       ingress_construct_desc_valid && !desc_good && !building_q && queue_open |->
       construct_ingress_desc_ready)
   else $error("construct: header-error descriptor held while the builder and the queue were free");
 
   c_wait_for_map :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_live)
       ingress_construct_desc_valid && desc_good && !building_q && !alloc_free);
 
   c_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) jobq_count_q == ($clog2(
+  cover property (@(posedge clk) disable iff (!checks_live) jobq_count_q == ($clog2(
       JOBQ_DEPTH + 1
   ))'(JOBQ_DEPTH));
 
   c_free_and_build :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_live)
       sched_construct_map_free_valid && (|map_wr_valid));
 
 endmodule

@@ -41,15 +41,18 @@ module dzg_polar_list_checker
   localparam int GapMax = 2 ** MAG_W - 1;
   localparam int GapMin = -(2 ** MAG_W);
 
-  // Checks start one cycle after reset release, so the assertions do not
-  // sample rst_n, which the design uses as an asynchronous reset.
-  logic checks_on;
+  // Checks start one cycle after a reset. The initializers keep them off until
+  // a reset edge is seen, because under a random start state rst_n can read
+  // high at the first clock edge, before the synchronizer has cleared.
+  logic reset_seen = 1'b0;
+  logic checks_on = 1'b0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      checks_on <= 1'b0;
+      reset_seen <= 1'b1;
+      checks_on  <= 1'b0;
     end else begin
-      checks_on <= 1'b1;
+      checks_on <= reset_seen;
     end
   end
 
@@ -193,8 +196,9 @@ module dzg_polar_list_checker
     end
   end
 
+  // pm_q has no reset and is loaded at job start
   a_metric_bound :
-  assert property (@(posedge clk) disable iff (!checks_on) metrics_bounded)
+  assert property (@(posedge clk) disable iff (!checks_on) in_job |-> metrics_bounded)
   else $error("list: a path metric exceeds N_MAX x LLR_MAX");
 
   a_gap_current :

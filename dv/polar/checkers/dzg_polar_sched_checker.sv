@@ -45,6 +45,17 @@ module dzg_polar_sched_checker
   localparam int OrderDepth = 8;
   localparam int OrderPtrW = $clog2(OrderDepth);
 
+  // A random start state is not checked before the first reset, because rst_n
+  // can read high at the first clock edge, before the synchronizer has cleared.
+  logic reset_seen = 1'b0;
+  logic checks_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checks_live = rst_n && reset_seen;
+
   // read by a testbench at the end of a run
   int unsigned jobs_checked;
   int unsigned ops_checked;
@@ -211,19 +222,20 @@ module dzg_polar_sched_checker
   // ===========================================================================
 
   a_op_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid |-> in_job_q && !sched_list_job_start && (end_count_q == '0))
   else $error("sched: operation outside the walk of a job");
 
   a_op_leaf :
-  assert property (@(posedge clk) disable iff (!rst_n) op_first |-> op.leaf == next_leaf_q[LEAF_W-1:0])
+  assert property (@(posedge clk) disable iff (!checks_live)
+      op_first |-> op.leaf == next_leaf_q[LEAF_W-1:0])
   else
     $error(
         "sched: operation at leaf %0d, next leaf is %0d", $sampled(op.leaf), $sampled(next_leaf_q)
     );
 
   a_op_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       op_first |-> (op.stage == next_stage_q) && (op.g == next_g_q))
   else
     $error(
@@ -243,7 +255,7 @@ module dzg_polar_sched_checker
     );
 
   a_op_rate0_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       op_first && (op.kind != OP_LEAF) |->
       (map_stage_q == op.stage) && (map_node_q == LEAF_W'(op.leaf >> op.stage))
       && (map_index_q == sched_core_ctx.map) && (map_rate0_q == (op.kind == OP_RATE0)))
@@ -259,13 +271,13 @@ module dzg_polar_sched_checker
     );
 
   a_op_leaf_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid && (op.kind == OP_LEAF) |->
       (map_leaf_q == op.leaf) && (map_index_q == sched_core_ctx.map) && (map_type_q == op.ltype))
   else $error("sched: leaf %0d issued with a type the map did not give", $sampled(op.leaf));
 
   a_rows_follow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid && !op.last |=> sched_core_op_valid
       && (op.row == $past(
       op.row
@@ -283,7 +295,7 @@ module dzg_polar_sched_checker
   else $error("sched: rows of one operation not issued back to back");
 
   a_info_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       op_info |=> !sched_core_op_valid ##1 !sched_core_op_valid)
   else $error("sched: operation within two cycles of an information leaf");
 
@@ -292,13 +304,13 @@ module dzg_polar_sched_checker
   // ===========================================================================
 
   a_op_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid |-> (op.kind inside {OP_STAGE, OP_RATE0, OP_LEAF})
       && ((op.kind == OP_LEAF) == (op.stage == '0)))
   else $error("sched: operation kind %0d at stage %0d", $sampled(op.kind), $sampled(op.stage));
 
   a_op_stage_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid |-> (NLOG_W'(op.stage) < job_n_q)
       && (op.root == (NLOG_W'(op.stage) == job_n_q - 1'b1)))
   else
@@ -313,7 +325,7 @@ module dzg_polar_sched_checker
     );
 
   a_op_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid |-> (int'(op.row) < op_rows(
       op.stage
   )) && (op.last == (int'(op.row) == op_rows(
@@ -334,7 +346,7 @@ module dzg_polar_sched_checker
     );
 
   a_op_leaf_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid |-> (LeafCountW'(op.leaf) < job_size)
       && ((LeafCountW'(op.leaf) & ((LeafCountW'(1) << op.stage) - 1'b1)) == '0))
   else
@@ -349,13 +361,13 @@ module dzg_polar_sched_checker
     );
 
   a_op_ltype :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid && (op.kind == OP_LEAF) |->
       (op.ltype inside {LEAF_FROZEN, LEAF_INFO, LEAF_PC}))
   else $error("sched: leaf type %0d", $sampled(op.ltype));
 
   a_root_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid && op.root |-> (rd_row_q == op.row) && (rd_bank_q == sched_core_ctx.bank))
   else
     $error("sched: channel row %0d of a root operation not read a cycle ahead", $sampled(op.row));
@@ -365,53 +377,54 @@ module dzg_polar_sched_checker
   // ===========================================================================
 
   a_start_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_list_job_start |-> !in_job_q || sched_list_job_end)
   else $error("sched: job started while another decodes");
 
   a_end_three :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_list_job_end == (in_job_q && (end_count_q == 3'd1)))
   else $error("sched: job end not in the third cycle after the walk");
 
   a_start_after_take :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_list_job_start |-> $past(head_good))
+  assert property (@(posedge clk) disable iff (!checks_live)
+      sched_list_job_start |-> $past(head_good))
   else $error("sched: job start without a descriptor");
 
   a_ctx_of_desc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_list_job_start |-> (sched_core_ctx.n_log == taken_q.n_log) && (sched_core_ctx.k == taken_q.k)
       && (sched_core_ctx.crc11 == taken_q.crc11) && (sched_core_ctx.list_log == taken_q.list_log)
       && (sched_core_ctx.bank == taken_q.bank) && (sched_core_ctx.map == taken_q.map))
   else $error("sched: job context differs from the descriptor");
 
   a_ctx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       in_job_q && !sched_list_job_start |-> $stable(
       sched_core_ctx
   ))
   else $error("sched: job context changed during the decode");
 
   a_info_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_list_job_end |-> info_count_q == int'(job_k_q))
   else
     $error("sched: %0d information leaves for K = %0d", $sampled(info_count_q), $sampled(job_k_q));
 
   a_pc_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_list_job_end |-> pc_count_q == (job_pc_q ? N_PC : 0))
   else $error("sched: %0d parity-check leaves, pc %0b", $sampled(pc_count_q), $sampled(job_pc_q));
 
   a_leaves_covered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_list_job_end |-> next_leaf_q == job_size)
   else $error("sched: job ended at leaf %0d of %0d", $sampled(next_leaf_q), $sampled(job_size));
 
   // from the job start to the job end, the job start being the cycle before
   // the first operation
   a_decode_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_list_job_end |-> cycles_q == cost_q + JOB_END_CYCLES)
   else
     $error(
@@ -425,12 +438,12 @@ module dzg_polar_sched_checker
     );
 
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       (in_job_q || sched_list_job_start) |-> sched_regs_busy)
   else $error("sched: busy low while a job decodes");
 
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       !in_job_q && !sched_list_job_start |-> !sched_regs_busy)
   else $error("sched: busy high with no job in decode");
 
@@ -499,16 +512,16 @@ module dzg_polar_sched_checker
   end
 
   a_free_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_ingress_bank_free_valid == sched_construct_map_free_valid)
   else $error("sched: bank and map of a job freed apart");
 
   a_free_held :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> held_count_q != '0)
+  assert property (@(posedge clk) disable iff (!checks_live) free_valid |-> held_count_q != '0)
   else $error("sched: buffer freed with none held");
 
   a_free_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       free_valid |-> (sched_ingress_bank_free_bank == held_bank_q[held_rd_q])
       && (sched_construct_map_free_index == held_map_q[held_rd_q]))
   else
@@ -529,27 +542,29 @@ module dzg_polar_sched_checker
     );
 
   a_held_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) held_count_q <= (OrderPtrW + 1)'(MAPS))
+  assert property (@(posedge clk) disable iff (!checks_live) held_count_q <= (OrderPtrW + 1)'(MAPS))
   else $error("sched: more than %0d jobs hold a map", MAPS);
 
   // loads end in job order, so the oldest report is the head job's
   a_take_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       head_good |-> (load_count_q != '0) && (load_bank_q[load_rd_q] == head.bank))
   else $error("sched: job of bank %0d taken without its load report", $sampled(head.bank));
 
   a_load_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) load_count_q <= (OrderPtrW + 1)'(DESC_DEPTH + MAPS))
+  assert property (@(posedge clk) disable iff (!checks_live)
+      load_count_q <= (OrderPtrW + 1)'(DESC_DEPTH + MAPS))
   else $error("sched: more load reports waiting than jobs can hold a descriptor or a map");
 
   a_start_clean_load :
-  assert property (@(posedge clk) disable iff (!rst_n) head_good |=> sched_list_job_start == ($past(
+  assert property (@(posedge clk) disable iff (!checks_live)
+      head_good |=> sched_list_job_start == ($past(
       load_err_q[load_rd_q]
   ) == ERR_NONE))
   else $error("sched: job start does not follow the load report");
 
   a_tbuf_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_list_job_start |-> !tbuf_held_q[sched_core_ctx.tbuf] && (sched_core_ctx.tbuf == tbuf_turn_q))
   else
     $error(
@@ -560,7 +575,7 @@ module dzg_polar_sched_checker
     );
 
   a_tbuf_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       egress_sched_tbuf_free_valid |-> tbuf_held_q[egress_sched_tbuf_free_index])
   else
     $error(
@@ -599,7 +614,7 @@ module dzg_polar_sched_checker
   end
 
   a_token_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       token_take |-> (token_count_q != '0) && (sched_egress_token.tag == token_tag_q[token_rd_q])
       && (sched_egress_token.err == token_err_q[token_rd_q]))
   else
@@ -614,7 +629,7 @@ module dzg_polar_sched_checker
     );
 
   a_token_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_egress_token_valid && !egress_sched_token_ready |=>
       sched_egress_token_valid && $stable(
       sched_egress_token
@@ -622,7 +637,7 @@ module dzg_polar_sched_checker
   else $error("sched: token withdrawn or changed before it was taken");
 
   a_token_tbuf :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       sched_list_job_start |-> sched_egress_token_valid && (sched_egress_token.err == ERR_NONE)
       && (sched_egress_token.tbuf == sched_core_ctx.tbuf))
   else $error("sched: token of a started job does not name its traceback buffer");
@@ -662,7 +677,7 @@ module dzg_polar_sched_checker
   end
 
   a_start_no_stall :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       construct_sched_job_valid && (head.err == ERR_NONE) && head_loaded && !head_length_err
       && token_room && tbuf_open && walk_open |-> sched_construct_job_ready)
   else
@@ -677,13 +692,13 @@ module dzg_polar_sched_checker
     );
 
   a_header_error_no_stall :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       construct_sched_job_valid && (head.err != ERR_NONE) && token_room |->
       sched_construct_job_ready)
   else $error("sched: header-error job tag %04h held with room for its token", $sampled(head.tag));
 
   a_length_error_no_stall :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       construct_sched_job_valid && (head.err == ERR_NONE) && head_loaded && head_length_err
       && token_room && (length_pending_q == '0) |-> sched_construct_job_ready)
   else
@@ -697,26 +712,27 @@ module dzg_polar_sched_checker
   // The psum beta select has no entry at or above N_MAX, so the held
   // operation must stay inside the build even while no operation is valid.
   a_op_stage_held :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(op.stage) < NMAX_LOG)
+  assert property (@(posedge clk) disable iff (!checks_live) int'(op.stage) < NMAX_LOG)
   else $error("sched: operation register holds stage %0d", $sampled(op.stage));
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) sched_list_job_start && sched_list_job_end);
+  cover property (@(posedge clk) disable iff (!checks_live)
+      sched_list_job_start && sched_list_job_end);
 
   c_start_behind_token :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_live)
       head_good && sched_egress_token_valid && egress_sched_token_ready);
 
   c_start_previous_tbuf_held :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_live)
       head_good && !head_length_err && (tbuf_held_q != '0));
 
   c_length_error_in_decode :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_live)
       head_take && (head.err == ERR_NONE) && (load_err_q[load_rd_q] != ERR_NONE) && in_job_q);
 
   c_rate0_root :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_live)
       sched_core_op_valid && op.root && (op.kind == OP_RATE0));
 
 endmodule
