@@ -9,3 +9,4 @@ dv/checkers/dzg_siso_checker.sv
 dv/checkers/dzg_xbar_checker.sv
 dv/checkers/dzg_crc_loop_checker.sv
 dv/checkers/dzg_hb_delay_checker.sv
+dv/checkers/dzg_soft_reset_checker.sv

@@ -6,3 +6,4 @@ dv/ldpc/checkers/dzg_ldpc_shift_checker.sv
 dv/ldpc/checkers/dzg_ldpc_cnu_checker.sv
 dv/ldpc/checkers/dzg_ldpc_egress_checker.sv
 dv/ldpc/checkers/dzg_ldpc_regs_checker.sv
+dv/checkers/dzg_soft_reset_checker.sv

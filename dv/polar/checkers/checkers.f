@@ -1,4 +1,5 @@
 dv/polar/checkers/dzg_polar_checker.sv
+dv/checkers/dzg_soft_reset_checker.sv
 dv/polar/checkers/dzg_polar_regs_checker.sv
 dv/polar/checkers/dzg_polar_ingress_checker.sv
 dv/polar/checkers/dzg_polar_chmem_checker.sv
