@@ -14,6 +14,7 @@ module dzg_egress
     output logic      [      63:0] m_axis_tdata,
     output logic                   m_axis_tlast,
     output logic                   m_axis_tuser,
+    input  logic                   regs_all_soft_reset,
     // extrinsic write bus
     input  logic                   xbar_extmem_wr_valid,
     input  logic      [GROUPS-1:0] xbar_extmem_wr_group_en,
@@ -548,6 +549,7 @@ module dzg_egress
       .clk                     (clk),
       .rst_n                   (rst_n),
       .hard_rst_n              (hard_rst_n),
+      .regs_all_soft_reset     (regs_all_soft_reset),
       .pack_out_push           (pack_out_push),
       .pack_out_data           (pack_out_data),
       .pack_out_user           (status_push),

@@ -11,6 +11,7 @@ module dzg_egress_out
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             hard_rst_n,
+    input  logic                             regs_all_soft_reset,
     // beats from the packer, beat 0 first
     input  logic    [        1:0]            pack_out_push,
     input  logic    [        1:0][     63:0] pack_out_data,
@@ -84,12 +85,13 @@ module dzg_egress_out
 
   assign out_pack_count = count_q;
 
-  // Datapath reset seen from the hard-reset side
+  // Hard-reset copy of the datapath state. It falls at the edge after the
+  // soft-reset request rises, when the datapath reset lands.
   logic datapath_alive_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) datapath_alive_q <= 1'b0;
-    else datapath_alive_q <= 1'b1;
+  always_ff @(posedge clk or negedge hard_rst_n) begin
+    if (!hard_rst_n) datapath_alive_q <= 1'b0;
+    else datapath_alive_q <= !regs_all_soft_reset;
   end
 
   // ===========================================================================
@@ -98,7 +100,9 @@ module dzg_egress_out
 
   // A soft reset empties the FIFO but not this register. A packet left open is
   // closed by an aborted status beat, and a beat presented from before the
-  // reset is stale, so its acceptance releases no half.
+  // reset is stale, so its acceptance releases no half. Nothing is popped
+  // while the soft reset is requested, which starts a cycle before the FIFO
+  // clears, so this register never samples the FIFO while it clears.
   logic                tvalid_q;
   logic    [     63:0] tdata_q;
   logic                tuser_q;
@@ -118,7 +122,7 @@ module dzg_egress_out
   assign accept_status = accept & tuser_q;
   assign can_load      = ~tvalid_q | m_axis_tready;
   assign abort_load    = can_load & abort_armed_q & in_packet_q & ~accept_status;
-  assign fifo_pop      = can_load & ~abort_armed_q & (count_q != '0);
+  assign fifo_pop      = can_load & ~abort_armed_q & ~regs_all_soft_reset & (count_q != '0);
 
   always_comb begin
     abort_status         = '0;

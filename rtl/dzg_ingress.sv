@@ -14,6 +14,7 @@ module dzg_ingress
     input  logic [127:0] s_axis_tdata,
     input  logic         s_axis_tlast,
 
+    input logic             regs_all_soft_reset,
     input logic [CRC_W-1:0] regs_ingress_poly_a,
     input logic [CRC_W-1:0] regs_ingress_poly_b,
 
@@ -76,15 +77,19 @@ module dzg_ingress
   logic             beat_is_job;
   logic             hdr_take;
   logic             hdr_accepted_q;
+  logic             port_ready;
   logic [CRC_W-1:0] hdr_poly;
   // verilator lint_off UNUSEDSIGNAL
   hdr_t             axis_hdr;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Beats of a packet cut by a soft reset are taken and dropped through tlast
+  // Beats of a packet cut by a soft reset are taken and dropped through tlast.
+  // The soft-reset request closes the port a cycle before the datapath reset
+  // lands, so the framing flops never sample the datapath while it clears.
   assign beat_is_hdr          = !in_packet_q;
   assign beat_is_job          = in_packet_q && job_open_q;
-  assign s_axis_tready        = run_q && !fifo_full && (in_packet_q || llrbuf_ingress_free);
+  assign port_ready           = run_q && !fifo_full && (in_packet_q || llrbuf_ingress_free);
+  assign s_axis_tready        = port_ready && !regs_all_soft_reset;
   assign beat_take            = s_axis_tvalid && s_axis_tready;
   assign hdr_take             = beat_take && beat_is_hdr;
 
@@ -104,12 +109,10 @@ module dzg_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q          <= 1'b0;
-      job_open_q     <= 1'b0;
-      hdr_accepted_q <= 1'b0;
+      run_q      <= 1'b0;
+      job_open_q <= 1'b0;
     end else begin
-      run_q          <= 1'b1;
-      hdr_accepted_q <= hdr_take;
+      run_q <= 1'b1;
       if (beat_take) begin
         job_open_q <= (beat_is_hdr || job_open_q) && !s_axis_tlast;
       end
@@ -122,6 +125,16 @@ module dzg_ingress
       in_packet_q <= 1'b0;
     end else if (beat_take) begin
       in_packet_q <= !s_axis_tlast;
+    end
+  end
+
+  // A header taken at the edge where a soft reset lands is still counted,
+  // so the pulse to the register unit is kept out of the datapath reset
+  always_ff @(posedge clk or negedge hard_rst_n) begin
+    if (!hard_rst_n) begin
+      hdr_accepted_q <= 1'b0;
+    end else begin
+      hdr_accepted_q <= hdr_take;
     end
   end
 

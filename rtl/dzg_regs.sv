@@ -6,8 +6,8 @@ module dzg_regs
   import dzg_pkg::*;
 (
     input  logic                clk,
-    input  logic                rst_n,
     input  logic                hard_rst_n,
+    input  logic                reset_regs_datapath_alive,
     // AXI4-Lite
     input  logic                s_axil_awvalid,
     output logic                s_axil_awready,
@@ -188,16 +188,10 @@ module dzg_regs
   // Job events
   // ===========================================================================
 
-  logic datapath_alive_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) datapath_alive_q <= 1'b0;
-    else datapath_alive_q <= 1'b1;
-  end
-
   // Jobs in the block are tracked so that those lost to a soft reset can be
   // counted. A job whose output has started survives the reset, because it
-  // still ends with a status beat of its own.
+  // still ends with a status beat of its own. The datapath reset is read
+  // through its hard-reset copy, which is steady while the clear lands.
   logic [FLIGHT_W-1:0] in_flight_q;
   logic [FLIGHT_W-1:0] in_flight_events;
   logic [FLIGHT_W-1:0] in_flight_next;
@@ -212,7 +206,7 @@ module dzg_regs
   always_comb begin
     in_flight_next = in_flight_events;
     dropped        = '0;
-    if (!datapath_alive_q) begin
+    if (!reset_regs_datapath_alive) begin
       in_flight_next = FLIGHT_W'(surviving);
       if (in_flight_events > FLIGHT_W'(surviving))
         dropped = in_flight_events - FLIGHT_W'(surviving);
@@ -299,9 +293,13 @@ module dzg_regs
   logic [        1:0] rresp_q;
   logic [INDEX_W-1:0] read_index;
   logic [       31:0] read_value;
+  logic               busy;
 
   assign s_axil_arready = ports_ready_q & ~rvalid_q;
   assign read_index     = s_axil_araddr[11:2];
+
+  // The datapath's busy flag is read only while the datapath is out of reset
+  assign busy           = iterctl_regs_busy & reset_regs_datapath_alive;
 
   always_comb begin
     read_value = '0;
@@ -311,9 +309,7 @@ module dzg_regs
       REG_CONFIG:       read_value = 32'(NW);
       REG_CTRL:         read_value = {31'b0, soft_reset_q};
       REG_STATUS: begin
-        read_value = {
-          28'b0, egress_regs_out_packet, ingress_regs_in_packet, soft_reset_q, iterctl_regs_busy
-        };
+        read_value = {28'b0, egress_regs_out_packet, ingress_regs_in_packet, soft_reset_q, busy};
       end
       REG_CRC_POLY_A:   read_value = 32'(poly_a_q);
       REG_CRC_POLY_B:   read_value = 32'(poly_b_q);

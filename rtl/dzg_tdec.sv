@@ -48,9 +48,9 @@ module dzg_tdec
   // ===========================================================================
 
   logic hard_rst_n;
-  logic datapath_arst_n;
   logic rst_n;
   logic regs_all_soft_reset;
+  logic reset_regs_datapath_alive;
 
   dzg_reset_sync u_hard_reset_sync (
     .clk   (aclk),
@@ -58,13 +58,12 @@ module dzg_tdec
     .rst_n (hard_rst_n)
   );
 
-  // Soft reset comes from a register flop, so the combined request is glitch free
-  assign datapath_arst_n = hard_rst_n & ~regs_all_soft_reset;
-
-  dzg_reset_sync u_datapath_reset_sync (
-    .clk   (aclk),
-    .arst_n(datapath_arst_n),
-    .rst_n (rst_n)
+  dzg_soft_reset u_soft_reset (
+    .clk           (aclk),
+    .hard_rst_n    (hard_rst_n),
+    .soft_reset    (regs_all_soft_reset),
+    .rst_n         (rst_n),
+    .datapath_alive(reset_regs_datapath_alive)
   );
 
   // ===========================================================================
@@ -165,8 +164,8 @@ module dzg_tdec
 
   dzg_regs u_regs (
     .clk                      (aclk),
-    .rst_n                    (rst_n),
     .hard_rst_n               (hard_rst_n),
+    .reset_regs_datapath_alive(reset_regs_datapath_alive),
     .s_axil_awvalid           (s_axil_awvalid),
     .s_axil_awready           (s_axil_awready),
     .s_axil_awaddr            (s_axil_awaddr),
@@ -209,6 +208,7 @@ module dzg_tdec
     .s_axis_tready             (s_axis_tready),
     .s_axis_tdata              (s_axis_tdata),
     .s_axis_tlast              (s_axis_tlast),
+    .regs_all_soft_reset       (regs_all_soft_reset),
     .regs_ingress_poly_a       (regs_ingress_poly_a),
     .regs_ingress_poly_b       (regs_ingress_poly_b),
     .llrbuf_ingress_free       (llrbuf_ingress_free),
@@ -460,6 +460,7 @@ module dzg_tdec
     .m_axis_tdata           (m_axis_tdata),
     .m_axis_tlast           (m_axis_tlast),
     .m_axis_tuser           (m_axis_tuser),
+    .regs_all_soft_reset    (regs_all_soft_reset),
     .xbar_extmem_wr_valid   (hbdelay_egress_wr_valid),
     .xbar_extmem_wr_group_en(hbdelay_egress_wr_group_en),
     .xbar_extmem_wr_row     (hbdelay_egress_wr_row),

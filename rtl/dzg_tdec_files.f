@@ -1,5 +1,6 @@
 rtl/dzg_pkg.sv
 rtl/dzg_reset_sync.sv
+rtl/dzg_soft_reset.sv
 rtl/dzg_ram_sp.sv
 rtl/dzg_ram_1r1w.sv
 rtl/dzg_regs.sv

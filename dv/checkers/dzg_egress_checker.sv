@@ -8,6 +8,7 @@ module dzg_egress_checker
     input logic              clk,
     input logic              rst_n,
     input logic              hard_rst_n,
+    input logic              regs_all_soft_reset,
     // stream
     input logic              m_axis_tvalid,
     input logic              m_axis_tready,
@@ -37,13 +38,26 @@ module dzg_egress_checker
     input logic              crc_term_valid_x2_q,
     // registers
     input logic              egress_regs_status_valid,
-    input logic              egress_regs_out_packet
+    input logic              egress_regs_out_packet,
+    // output register
+    input logic              fifo_pop
 );
 
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] CLAIMED = 2'd1;
   localparam logic [1:0] DONE = 2'd2;
   localparam logic [1:0] DRAINING = 2'd3;
+
+  // A random start state is not checked before the first reset, because rst_n
+  // can read high at the first clock edge, before the synchronizer has cleared.
+  logic datapath_reset_seen = 1'b0;
+  logic checks_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) datapath_reset_seen <= 1'b1;
+  end
+
+  assign checks_live = rst_n && datapath_reset_seen;
 
   // ===========================================================================
   // AXI4-Stream master
@@ -81,34 +95,58 @@ module dzg_egress_checker
   else $error("beat presented outside a packet");
 
   // ===========================================================================
+  // Soft reset
+  // ===========================================================================
+
+  // A flop whose reset is already low at time zero gets no reset edge in
+  // simulation, so these checks start after an edge in reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!hard_rst_n) reset_seen <= 1'b1;
+  end
+
+  // The soft-reset request, a hard-reset flop, stops every load from the
+  // beat FIFO a cycle before the datapath reset lands and across the cycle
+  // in which it lands, so the output register never samples the FIFO then
+  a_no_pop_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) regs_all_soft_reset |-> !fifo_pop)
+  else $error("beat loaded from the FIFO while a soft reset is requested");
+
+  a_stopped_before_clear :
+  assert property (@(posedge clk) disable iff (!hard_rst_n || !reset_seen)
+    $fell(rst_n) |-> $past(regs_all_soft_reset) && regs_all_soft_reset)
+  else $error("datapath reset fell without FIFO loads stopped the cycle before");
+
+  // ===========================================================================
   // Halves
   // ===========================================================================
 
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     iterctl_egress_hb_claim |-> egress_iterctl_hb_free)
   else $error("half claimed while none is free");
 
   a_done_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     iterctl_egress_done |-> (half_state_q[iterctl_egress_job.hb_half] == CLAIMED) ||
                             (iterctl_egress_hb_claim &&
                              (egress_iterctl_hb_half == iterctl_egress_job.hb_half)))
   else $error("done for a half that is not claimed");
 
   a_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     hb_wr_valid_s1_q |-> (half_state_q[hb_wr_half_s1_q] == CLAIMED) ||
                          (half_state_q[hb_wr_half_s1_q] == DONE))
   else $error("hard-bit write into a free or draining half");
 
   a_release_draining :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     out_pack_release |-> (half_state_q[out_pack_release_half] == DRAINING))
   else $error("release of a half that is not draining");
 
   a_order_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count_q <= 2'd2)
+  assert property (@(posedge clk) disable iff (!checks_live) order_count_q <= 2'd2)
   else $error("more than two jobs waiting");
 
   // Status beats that free a half leave in the order of the done pulses
@@ -118,7 +156,7 @@ module dzg_egress_checker
     if (!rst_n) begin
       done_tags.delete();
     end else begin
-      if (out_pack_release) begin
+      if (datapath_reset_seen && out_pack_release) begin
         if (done_tags.size() == 0) begin
           $error("status beat with no job done");
         end else begin
@@ -138,25 +176,25 @@ module dzg_egress_checker
   // ===========================================================================
 
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) out_pack_count <= 4'd8)
+  assert property (@(posedge clk) disable iff (!checks_live) out_pack_count <= 4'd8)
   else $error("beat FIFO overflow");
 
   a_push_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_out_push[1] |-> pack_out_push[0])
+  assert property (@(posedge clk) disable iff (!checks_live) pack_out_push[1] |-> pack_out_push[0])
   else $error("second beat pushed without the first");
 
   a_crc_block_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     chunk_valid_s2_q && chunk_last_s2_q |=> (crc_fill_q == '0))
   else $error("CRC blocks do not end on the last output bit");
 
   a_crc_table_x1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     crc_block_valid_x1_q |-> (crc_build_step_q >= 3'd3))
   else $error("CRC block term used before its table columns exist");
 
   a_crc_table_x2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     crc_term_valid_x2_q |-> (crc_build_step_q == 3'd4))
   else $error("CRC remainder step used before the table is complete");
 
@@ -165,13 +203,13 @@ module dzg_egress_checker
   // ===========================================================================
 
   c_two_beats :
-  cover property (@(posedge clk) disable iff (!rst_n) pack_out_push == 2'b11);
+  cover property (@(posedge clk) disable iff (!checks_live) pack_out_push == 2'b11);
 
   c_backpressure :
   cover property (@(posedge clk) disable iff (!hard_rst_n) m_axis_tvalid && !m_axis_tready);
 
   c_both_done :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_live)
     (half_state_q[0] == DONE) && (half_state_q[1] == DONE));
 
 endmodule
@@ -180,6 +218,7 @@ bind dzg_egress dzg_egress_checker u_egress_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .hard_rst_n              (hard_rst_n),
+    .regs_all_soft_reset     (regs_all_soft_reset),
     .m_axis_tvalid           (m_axis_tvalid),
     .m_axis_tready           (m_axis_tready),
     .m_axis_tdata            (m_axis_tdata),
@@ -205,5 +244,6 @@ bind dzg_egress dzg_egress_checker u_egress_checker (
     .crc_block_valid_x1_q    (u_crc.block_valid_x1_q),
     .crc_term_valid_x2_q     (u_crc.term_valid_x2_q),
     .egress_regs_status_valid(egress_regs_status_valid),
-    .egress_regs_out_packet  (egress_regs_out_packet)
+    .egress_regs_out_packet  (egress_regs_out_packet),
+    .fifo_pop                (u_out.fifo_pop)
 );

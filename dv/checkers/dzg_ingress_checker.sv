@@ -7,6 +7,8 @@ module dzg_ingress_checker
 (
     input logic                   clk,
     input logic                   rst_n,
+    input logic                   hard_rst_n,
+    input logic                   regs_all_soft_reset,
     input logic                   s_axis_tvalid,
     input logic                   s_axis_tready,
     input logic                   llrbuf_ingress_free,
@@ -42,15 +44,44 @@ module dzg_ingress_checker
 
   localparam logic [1:0] ParseIdle = 2'd0;
 
+  // A random start state is not checked before the first reset, because rst_n
+  // can read high at the first clock edge, before the synchronizer has cleared.
+  logic datapath_reset_seen = 1'b0;
+  logic checks_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) datapath_reset_seen <= 1'b1;
+  end
+
+  assign checks_live = rst_n && datapath_reset_seen;
+
   // ===========================================================================
   // Stream port
   // ===========================================================================
 
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) datapath_reset_seen && !rst_n |-> !s_axis_tready);
+
+  // A flop whose reset is already low at time zero gets no reset edge in
+  // simulation, so the soft-reset checks start after an edge in reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!hard_rst_n) reset_seen <= 1'b1;
+  end
+
+  // The soft-reset request, a hard-reset flop, closes the port a cycle before
+  // the datapath reset lands and holds it closed across the cycle in which it
+  // lands, so the framing and the header pulse never sample the datapath then
+  a_ready_low_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) regs_all_soft_reset |-> !s_axis_tready);
+
+  a_closed_before_clear :
+  assert property (@(posedge clk) disable iff (!hard_rst_n || !reset_seen)
+    $fell(rst_n) |-> $past(regs_all_soft_reset) && regs_all_soft_reset);
 
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     ingress_llrbuf_claim |-> llrbuf_ingress_free && s_axis_tvalid && s_axis_tready);
 
   // ===========================================================================
@@ -58,13 +89,13 @@ module dzg_ingress_checker
   // ===========================================================================
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> (fifo_count_q != 2'd2));
+  assert property (@(posedge clk) disable iff (!checks_live) fifo_push |-> (fifo_count_q != 2'd2));
 
   a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> (fifo_count_q != 2'd0));
+  assert property (@(posedge clk) disable iff (!checks_live) fifo_pop |-> (fifo_count_q != 2'd0));
 
   a_parse_framed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     fifo_pop && !fifo_head_hdr |-> (parse_state_q != ParseIdle));
 
   // ===========================================================================
@@ -72,19 +103,19 @@ module dzg_ingress_checker
   // ===========================================================================
 
   a_desc_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (fifo_pop && desc_push) |-> (desc_count_q != 2'd2) || desc_pop);
 
   // The entry is written before the pop, so a full queue must never see it
   a_desc_write_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     desc_write |-> (desc_count_q != 2'd2) || desc_pop);
 
   a_jobs_written_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) jobs_written_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!checks_live) jobs_written_q <= 2'd2);
 
   a_desc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     ingress_iterctl_desc_valid && !iterctl_ingress_desc_ready
     |=> ingress_iterctl_desc_valid && $stable(
       ingress_iterctl_desc
@@ -95,34 +126,35 @@ module dzg_ingress_checker
   // ===========================================================================
 
   a_cnt_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_cnt <= 6'd32);
+  assert property (@(posedge clk) disable iff (!checks_live) pack_cnt <= 6'd32);
 
   a_emit_full_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     pack_emit |-> pack_active && (pack_cnt >= 6'(pack_word_len)) && (pack_word_len != 5'd0));
 
   // The word and room flags are registered a cycle ahead of the count
   a_word_ready_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     pack_word_ready == (pack_active && (pack_cnt >= 6'(pack_word_len))));
 
   a_cnt_rest_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     pack_cnt_rest == pack_cnt - 6'(pack_word_len));
 
   a_room_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     (pack_room == (pack_cnt <= 6'd16)) && (pack_room_rest == (pack_cnt_rest <= 6'd16)));
 
   a_take_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_data_take |-> (pack_cnt_left <= 6'd16));
+  assert property (@(posedge clk) disable iff (!checks_live)
+      pack_data_take |-> (pack_cnt_left <= 6'd16));
 
   a_one_output :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     !(ingress_llrbuf_wr_valid && ingress_llrbuf_tail_valid));
 
   a_write_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     ingress_llrbuf_wr_valid |-> (int'(ingress_llrbuf_wr_lane) < NW)
                                 && (int'(ingress_llrbuf_wr_addr) < LLR_WORDS));
 
@@ -131,6 +163,8 @@ endmodule
 bind dzg_ingress dzg_ingress_checker u_ingress_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
+    .hard_rst_n                (hard_rst_n),
+    .regs_all_soft_reset       (regs_all_soft_reset),
     .s_axis_tvalid             (s_axis_tvalid),
     .s_axis_tready             (s_axis_tready),
     .llrbuf_ingress_free       (llrbuf_ingress_free),

@@ -20,6 +20,10 @@ module dzg_regs_checker (
     input logic        aw_full_q,
     input logic        w_full_q,
     input logic        clear_counters,
+    input logic        soft_reset_q,
+    input logic        reset_regs_datapath_alive,
+    input logic        ingress_regs_hdr_accepted,
+    input logic [ 7:0] dropped_q,
     input logic [31:0] jobs_in_q,
     input logic [31:0] jobs_out_q
 );
@@ -94,6 +98,29 @@ module dzg_regs_checker (
     clear_counters |=> (jobs_in_q == '0) && (jobs_out_q == '0))
   else $error("counters not cleared in the cycle after clear_counters");
 
+  // ===========================================================================
+  // Soft reset
+  // ===========================================================================
+
+  // reset_regs_datapath_alive is the hard-reset copy of the datapath reset.
+  // It falls in the cycle after the request, when the datapath clear lands.
+  a_copy_after_request :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    soft_reset_q |=> !reset_regs_datapath_alive)
+  else $error("datapath still out of reset in the cycle after a soft reset request");
+
+  // The input port closes with the request, so a header taken at the commit
+  // edge is reported before the datapath clear lands, and none after it
+  a_no_header_in_reset :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    !reset_regs_datapath_alive |-> !ingress_regs_hdr_accepted)
+  else $error("header accepted while the datapath is in reset");
+
+  a_drop_in_reset :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+    dropped_q != '0 |-> !$past(reset_regs_datapath_alive))
+  else $error("jobs counted as dropped outside a soft reset");
+
   c_write_read_same_cycle :
   cover property (@(posedge clk) disable iff (!hard_rst_n)
     s_axil_awvalid && s_axil_awready && s_axil_arvalid && s_axil_arready);
@@ -104,23 +131,27 @@ module dzg_regs_checker (
 endmodule
 
 bind dzg_regs dzg_regs_checker u_regs_checker (
-    .clk           (clk),
-    .hard_rst_n    (hard_rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .aw_full_q     (aw_full_q),
-    .w_full_q      (w_full_q),
-    .clear_counters(clear_counters),
-    .jobs_in_q     (jobs_in_q),
-    .jobs_out_q    (jobs_out_q)
+    .clk                      (clk),
+    .hard_rst_n               (hard_rst_n),
+    .s_axil_awvalid           (s_axil_awvalid),
+    .s_axil_awready           (s_axil_awready),
+    .s_axil_wready            (s_axil_wready),
+    .s_axil_bvalid            (s_axil_bvalid),
+    .s_axil_bready            (s_axil_bready),
+    .s_axil_bresp             (s_axil_bresp),
+    .s_axil_arvalid           (s_axil_arvalid),
+    .s_axil_arready           (s_axil_arready),
+    .s_axil_rvalid            (s_axil_rvalid),
+    .s_axil_rready            (s_axil_rready),
+    .s_axil_rdata             (s_axil_rdata),
+    .s_axil_rresp             (s_axil_rresp),
+    .aw_full_q                (aw_full_q),
+    .w_full_q                 (w_full_q),
+    .clear_counters           (clear_counters),
+    .soft_reset_q             (soft_reset_q),
+    .reset_regs_datapath_alive(reset_regs_datapath_alive),
+    .ingress_regs_hdr_accepted(ingress_regs_hdr_accepted),
+    .dropped_q                (dropped_q),
+    .jobs_in_q                (jobs_in_q),
+    .jobs_out_q               (jobs_out_q)
 );

@@ -14,6 +14,7 @@ module tb;
   logic clk = 1'b0;
   logic rst_n;
   logic hard_rst_n;
+  logic soft_reset = 1'b0;
 
   always #1.302 clk = ~clk;
 
@@ -45,6 +46,7 @@ module tb;
       .m_axis_tdata            (m_axis_tdata),
       .m_axis_tlast            (m_axis_tlast),
       .m_axis_tuser            (m_axis_tuser),
+      .regs_all_soft_reset     (soft_reset),
       .xbar_extmem_wr_valid    (xbar_extmem_wr_valid),
       .xbar_extmem_wr_group_en (xbar_extmem_wr_group_en),
       .xbar_extmem_wr_row      (xbar_extmem_wr_row),
@@ -380,7 +382,8 @@ module tb;
   // ===========================================================================
 
   // Expected after the reset: the presented beat, then an aborted status beat
-  // when that leaves the packet open
+  // when that leaves the packet open. The request comes first and the
+  // datapath reset lands a cycle later, as the top level builds them.
   task automatic soft_reset_now();
     bit          presented;
     logic [63:0] data;
@@ -403,7 +406,7 @@ module tb;
     k          = (exp_q.size() != 0) ? exp_q[0].k : 0;
     open_after = presented ? !user : open_packet;
 
-    rst_n      = 1'b0;
+    soft_reset = 1'b1;
     bfm_abort  = 1'b1;
     exp_q.delete();
     if (presented) exp_q.push_back('{data: data, user: user, tag: tag, k: k});
@@ -412,11 +415,15 @@ module tb;
       exp_q.push_back('{data: status_word(tag, 0, 0, 0, 1, 11, k), user: 1'b1, tag: tag, k: k});
     end
 
+    idle_cycles(1);
+    rst_n = 1'b0;
     while (bfm_busy) @(negedge clk);
     xbar_extmem_wr_valid    = 1'b0;
     iterctl_egress_hb_claim = 1'b0;
     iterctl_egress_done     = 1'b0;
     idle_cycles($urandom_range(2, 12));
+    soft_reset = 1'b0;
+    idle_cycles(2);
     rst_n     = 1'b1;
     bfm_abort = 1'b0;
     idle_cycles($urandom_range(0, 12));

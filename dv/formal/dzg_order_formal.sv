@@ -139,6 +139,7 @@ module dzg_order_formal
       .clk                     (clk),
       .rst_n                   (rst_n),
       .hard_rst_n              (rst_n),
+      .regs_all_soft_reset     (1'b0),
       .m_axis_tvalid           (m_axis_tvalid),
       .m_axis_tready           (free_tready),
       .m_axis_tdata            (m_axis_tdata),

@@ -26,6 +26,7 @@ module tb;
   logic clk;
   logic hard_rst_n;
   logic soft_reset;
+  logic soft_reset_d;
   logic rst_n;
 
   initial begin
@@ -38,7 +39,14 @@ module tb;
 
   always #1302ps clk = ~clk;
 
-  assign rst_n = hard_rst_n && !soft_reset;
+  // The datapath reset lands a cycle after the soft-reset request and ends
+  // with it, as the top level builds it
+  always @(posedge clk or negedge hard_rst_n) begin
+    if (!hard_rst_n) soft_reset_d <= 1'b0;
+    else soft_reset_d <= soft_reset;
+  end
+
+  assign rst_n = hard_rst_n && !(soft_reset && soft_reset_d);
 
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -78,6 +86,7 @@ module tb;
       .s_axis_tready             (s_axis_tready),
       .s_axis_tdata              (s_axis_tdata),
       .s_axis_tlast              (s_axis_tlast),
+      .regs_all_soft_reset       (soft_reset),
       .regs_ingress_poly_a       (poly_a),
       .regs_ingress_poly_b       (poly_b),
       .llrbuf_ingress_free       (llrbuf_free),

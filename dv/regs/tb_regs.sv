@@ -12,6 +12,8 @@ module tb;
   logic clk = 1'b0;
   logic hard_rst_n;
   logic rst_n;
+  logic request_d_q;
+  logic datapath_arst_n;
   logic rst_meta_q;
   logic rst_sync_q;
 
@@ -46,9 +48,17 @@ module tb;
   logic                egress_regs_out_packet = 1'b0;
   logic                iterctl_regs_busy = 1'b0;
 
-  // datapath reset as built at the top level
-  always @(posedge clk or negedge hard_rst_n or posedge regs_all_soft_reset) begin
-    if (!hard_rst_n || regs_all_soft_reset) begin
+  // datapath reset as built at the top level, the clear a cycle behind the
+  // request
+  always @(posedge clk or negedge hard_rst_n) begin
+    if (!hard_rst_n) request_d_q <= 1'b0;
+    else request_d_q <= regs_all_soft_reset;
+  end
+
+  assign datapath_arst_n = hard_rst_n && !(regs_all_soft_reset && request_d_q);
+
+  always @(posedge clk or negedge datapath_arst_n) begin
+    if (!datapath_arst_n) begin
       rst_meta_q <= 1'b0;
       rst_sync_q <= 1'b0;
     end else begin
@@ -61,8 +71,8 @@ module tb;
 
   dzg_regs u_dut (
       .clk                      (clk),
-      .rst_n                    (rst_n),
       .hard_rst_n               (hard_rst_n),
+      .reset_regs_datapath_alive(rst_n),
       .s_axil_awvalid           (s_axil_awvalid),
       .s_axil_awready           (s_axil_awready),
       .s_axil_awaddr            (s_axil_awaddr),
@@ -488,8 +498,12 @@ module tb;
     check("soft reset port", 32'(regs_all_soft_reset), 1);
     repeat (4) @(negedge clk);
     check("datapath reset", 32'(rst_n), 0);
+
+    // the busy flag of a datapath in reset is not read
+    iterctl_regs_busy = 1'b1;
     read_check("STATUS in soft reset", offset("STATUS_OFFSET"),
                hdr["STATUS_SOFT_RESET"] | hdr["STATUS_OUT_PACKET"]);
+    iterctl_regs_busy = 1'b0;
     read_check("CTRL soft reset", offset("CTRL_OFFSET"), hdr["CTRL_SOFT_RESET"]);
     read_check("POLY_A kept", offset("CRC_POLY_A_OFFSET"), 32'h0086_4CFB);
     counters_check("dropped", 5, 1, 0, 3, 0);
