@@ -45,9 +45,9 @@ module dzg_ldpc
   // ===========================================================================
 
   logic hard_rst_n;
-  logic datapath_arst_n;
   logic rst_n;
   logic regs_all_soft_reset;
+  logic reset_regs_datapath_alive;
 
   dzg_reset_sync u_hard_reset_sync (
       .clk   (aclk),
@@ -55,13 +55,12 @@ module dzg_ldpc
       .rst_n (hard_rst_n)
   );
 
-  // Soft reset comes from a register flop, so the combined request is glitch free
-  assign datapath_arst_n = hard_rst_n & ~regs_all_soft_reset;
-
-  dzg_reset_sync u_datapath_reset_sync (
-      .clk   (aclk),
-      .arst_n(datapath_arst_n),
-      .rst_n (rst_n)
+  dzg_soft_reset u_soft_reset (
+      .clk           (aclk),
+      .hard_rst_n    (hard_rst_n),
+      .soft_reset    (regs_all_soft_reset),
+      .rst_n         (rst_n),
+      .datapath_alive(reset_regs_datapath_alive)
   );
 
   // ===========================================================================
@@ -142,8 +141,8 @@ module dzg_ldpc
 
   dzg_ldpc_regs u_regs (
       .clk                      (aclk),
-      .rst_n                    (rst_n),
       .hard_rst_n               (hard_rst_n),
+      .reset_regs_datapath_alive(reset_regs_datapath_alive),
       .s_axil_awvalid           (s_axil_awvalid),
       .s_axil_awready           (s_axil_awready),
       .s_axil_awaddr            (s_axil_awaddr),
@@ -184,6 +183,7 @@ module dzg_ldpc
       .s_axis_tready            (s_axis_tready),
       .s_axis_tdata             (s_axis_tdata),
       .s_axis_tlast             (s_axis_tlast),
+      .regs_all_soft_reset      (regs_all_soft_reset),
       .ingress_appmem_wr_valid  (ingress_appmem_wr_valid),
       .ingress_appmem_wr_bank   (ingress_appmem_wr_bank),
       .ingress_appmem_wr_col    (ingress_appmem_wr_col),
@@ -329,6 +329,7 @@ module dzg_ldpc
       .clk                     (aclk),
       .rst_n                   (rst_n),
       .hard_rst_n              (hard_rst_n),
+      .regs_all_soft_reset     (regs_all_soft_reset),
       .ctrl_egress_valid       (ctrl_egress_valid),
       .egress_ctrl_ready       (egress_ctrl_ready),
       .ctrl_egress_job         (ctrl_egress_job),

@@ -8,6 +8,7 @@ module dzg_ldpc_egress
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      hard_rst_n,
+    input  logic                      regs_all_soft_reset,
     // job records
     input  logic                      ctrl_egress_valid,
     output logic                      egress_ctrl_ready,
@@ -145,6 +146,7 @@ module dzg_ldpc_egress
       .clk                     (clk),
       .rst_n                   (rst_n),
       .hard_rst_n              (hard_rst_n),
+      .regs_all_soft_reset     (regs_all_soft_reset),
       .pack_out_push           (pack_out_push),
       .pack_out_data           (pack_out_data),
       .pack_out_status         (pack_out_status),

@@ -11,6 +11,7 @@ module dzg_ldpc_egress_out
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       hard_rst_n,
+    input  logic                       regs_all_soft_reset,
     // beats from the packer
     input  logic                       pack_out_push,
     input  logic         [       63:0] pack_out_data,
@@ -122,12 +123,13 @@ module dzg_ldpc_egress_out
     end
   end
 
-  // Datapath reset seen from the hard-reset side
+  // Hard-reset copy of the datapath state. It falls at the edge after the
+  // soft-reset request rises, when the datapath reset lands.
   logic datapath_alive_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) datapath_alive_q <= 1'b0;
-    else datapath_alive_q <= 1'b1;
+  always_ff @(posedge clk or negedge hard_rst_n) begin
+    if (!hard_rst_n) datapath_alive_q <= 1'b0;
+    else datapath_alive_q <= !regs_all_soft_reset;
   end
 
   // ===========================================================================
@@ -136,7 +138,9 @@ module dzg_ldpc_egress_out
 
   // A soft reset empties both FIFOs but not this register. A beat it holds
   // stays valid until taken. A packet left open is then closed by an aborted
-  // status beat, and no FIFO beat is loaded before that.
+  // status beat, and no FIFO beat is loaded before that. Nothing is popped
+  // while the soft reset is requested, which starts a cycle before the FIFOs
+  // clear, so this register never samples them while they clear.
   logic                tvalid_q;
   logic         [63:0] tdata_q;
   logic                tstatus_q;
@@ -153,7 +157,7 @@ module dzg_ldpc_egress_out
   assign accept_status = accept & tstatus_q;
   assign can_load      = ~tvalid_q | m_axis_tready;
   assign abort_load    = can_load & abort_pending_q;
-  assign beat_pop      = can_load & ~abort_pending_q & (beat_count_q != '0);
+  assign beat_pop      = can_load & ~abort_pending_q & ~regs_all_soft_reset & (beat_count_q != '0);
 
   always_comb begin
     abort_status         = '0;

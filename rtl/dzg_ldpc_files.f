@@ -1,6 +1,7 @@
 rtl/dzg_ldpc_pkg.sv
 rtl/dzg_ldpc_graph_table.sv
 rtl/dzg_reset_sync.sv
+rtl/dzg_soft_reset.sv
 rtl/dzg_ram_1r1w.sv
 rtl/dzg_ram_sp_wide.sv
 rtl/dzg_ldpc_shift.sv

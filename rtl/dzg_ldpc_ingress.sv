@@ -14,6 +14,8 @@ module dzg_ldpc_ingress
     input  logic [127:0] s_axis_tdata,
     input  logic         s_axis_tlast,
 
+    input logic regs_all_soft_reset,
+
     output logic              ingress_appmem_wr_valid,
     output logic              ingress_appmem_wr_bank,
     output logic [ COL_W-1:0] ingress_appmem_wr_col,
@@ -102,9 +104,12 @@ module dzg_ldpc_ingress
   logic               buf_pop;
 
   // A header needs a bank credit and a descriptor slot. Both are claimed
-  // here and a rejected job hands the credit back once it is parsed.
+  // here and a rejected job hands the credit back once it is parsed. The
+  // soft-reset request closes the port a cycle before the datapath reset
+  // lands, so the framing flops never sample the datapath while it clears.
   assign hdr_room = (bank_credit_q != 2'd0) && (desc_reserved_q != COUNT_W'(DESC_SLOTS));
-  assign s_axis_tready = run_q[1] && (held_count_q != COUNT_W'(BUF_SLOTS)) && (in_packet_q || hdr_room);
+  assign s_axis_tready = !regs_all_soft_reset && run_q[1] && (held_count_q != COUNT_W'(BUF_SLOTS)) &&
+                         (in_packet_q || hdr_room);
   assign beat_take = s_axis_tvalid && s_axis_tready;
   assign hdr_take = beat_take && !in_packet_q;
 
@@ -113,14 +118,12 @@ module dzg_ldpc_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q          <= '0;
-      job_open_q     <= 1'b0;
-      hdr_accepted_q <= 1'b0;
-      held_count_q   <= '0;
+      run_q        <= '0;
+      job_open_q   <= 1'b0;
+      held_count_q <= '0;
     end else begin
-      run_q          <= {run_q[0], 1'b1};
-      hdr_accepted_q <= hdr_take;
-      held_count_q   <= held_count_q + COUNT_W'(port_load) - COUNT_W'(buf_pop);
+      run_q        <= {run_q[0], 1'b1};
+      held_count_q <= held_count_q + COUNT_W'(port_load) - COUNT_W'(buf_pop);
       if (beat_take) begin
         job_open_q <= (hdr_take || job_open_q) && !s_axis_tlast;
       end
@@ -133,6 +136,16 @@ module dzg_ldpc_ingress
       in_packet_q <= 1'b0;
     end else if (beat_take) begin
       in_packet_q <= !s_axis_tlast;
+    end
+  end
+
+  // A header taken at the edge where a soft reset lands is still counted,
+  // so the pulse to the register unit is kept out of the datapath reset
+  always_ff @(posedge clk or negedge hard_rst_n) begin
+    if (!hard_rst_n) begin
+      hdr_accepted_q <= 1'b0;
+    end else begin
+      hdr_accepted_q <= hdr_take;
     end
   end
 

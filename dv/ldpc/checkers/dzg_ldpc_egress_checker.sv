@@ -8,6 +8,7 @@ module dzg_ldpc_egress_checker
     input logic                           clk,
     input logic                           rst_n,
     input logic                           hard_rst_n,
+    input logic                           regs_all_soft_reset,
     // job records
     input logic                           ctrl_egress_valid,
     input logic                           egress_ctrl_ready,
@@ -38,6 +39,7 @@ module dzg_ldpc_egress_checker
     input logic          [      2:0]      beat_count_q,
     input logic                           info_push,
     input logic                           info_pop,
+    input logic                           beat_pop,
     input logic          [      2:0]      pack_state_q,
     input logic                           chunk_cross_s1_q,
     input logic                           chunk_valid_s1_q
@@ -100,6 +102,26 @@ module dzg_ldpc_egress_checker
   ) |-> m_axis_tuser && m_axis_tdata[23] && (m_axis_tdata[27:24] == ERR_ABORTED))
   else $error("beat other than an aborted status presented during soft reset");
 
+  // A flop whose reset is already low at time zero gets no reset edge in
+  // simulation, so these checks start after an edge in reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!hard_rst_n) reset_seen <= 1'b1;
+  end
+
+  // The soft-reset request, a hard-reset flop, stops every load from the
+  // beat FIFO a cycle before the datapath reset lands and across the cycle
+  // in which it lands, so the output register never samples the FIFOs then
+  a_no_pop_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) regs_all_soft_reset |-> !beat_pop)
+  else $error("beat loaded from the FIFO while a soft reset is requested");
+
+  a_stopped_before_clear :
+  assert property (@(posedge clk) disable iff (!hard_rst_n || !reset_seen)
+    $fell(rst_n) |-> $past(regs_all_soft_reset) && regs_all_soft_reset)
+  else $error("datapath reset fell without FIFO loads stopped the cycle before");
+
   a_no_record_in_reset :
   assert property (@(posedge clk) disable iff (!hard_rst_n) !rst_n |-> !egress_ctrl_ready)
   else $error("job record port ready during soft reset");
@@ -107,6 +129,17 @@ module dzg_ldpc_egress_checker
   // ===========================================================================
   // Status beats, one per job record in order
   // ===========================================================================
+
+  // A random start state is not checked before the first reset, because rst_n
+  // can read high at the first clock edge, before the synchronizer has cleared.
+  logic datapath_reset_seen = 1'b0;
+  logic checks_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) datapath_reset_seen <= 1'b1;
+  end
+
+  assign checks_live = rst_n && datapath_reset_seen;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -175,12 +208,12 @@ module dzg_ldpc_egress_checker
     end else begin
       automatic int pending = free_pending;
 
-      if (egress_ingress_bank_free) begin
+      if (datapath_reset_seen && egress_ingress_bank_free) begin
         if (pending == 0) $error("bank freed with no bank fully read");
         else pending--;
       end
 
-      if (egress_appmem_rd_valid) begin
+      if (datapath_reset_seen && egress_appmem_rd_valid) begin
         if (read_queue.size() == 0) begin
           $error("bank read with no decoded job");
         end else begin
@@ -218,27 +251,27 @@ module dzg_ldpc_egress_checker
   // ===========================================================================
 
   a_half_write_filling :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     hb_wr_en |-> (half_state_q[hb_wr_addr[5]] == HalfFill) && (hb_wr_addr[4:0] < 5'(HB_ROWS)))
   else $error("hard-bit write outside a filling half");
 
   a_half_read_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
     hb_rd_en |-> (half_state_q[hb_rd_addr[5]] == HalfFull) && (hb_rd_addr[4:0] < 5'(HB_ROWS)))
   else $error("hard-bit read outside a full half");
 
   a_shift_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (shift_out_valid == $past(
+  assert property (@(posedge clk) disable iff (!checks_live) ##1 (shift_out_valid == $past(
       shift_valid_s2_q
   )))
   else $error("rotator output out of step with the readout");
 
   a_job_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) job_count_q <= 3'(Jobs))
+  assert property (@(posedge clk) disable iff (!checks_live) job_count_q <= 3'(Jobs))
   else $error("job queue overflow");
 
   a_beat_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_count_q <= 3'(OutDepth))
+  assert property (@(posedge clk) disable iff (!checks_live) beat_count_q <= 3'(OutDepth))
   else $error("beat FIFO overflow");
 
   int info_count;
@@ -248,7 +281,7 @@ module dzg_ldpc_egress_checker
       info_count <= 0;
     end else begin
       info_count <= info_count + int'(info_push) - int'(info_pop);
-      if (info_count + int'(info_push) - int'(info_pop) > InfoDepth) begin
+      if (datapath_reset_seen && (info_count + int'(info_push) - int'(info_pop) > InfoDepth)) begin
         $error("packet FIFO overflow");
       end
     end
@@ -262,14 +295,14 @@ module dzg_ldpc_egress_checker
   cover property (@(posedge clk) disable iff (!hard_rst_n) m_axis_tvalid && !m_axis_tready);
 
   c_both_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_live)
     (half_state_q[0] == HalfFull) && (half_state_q[1] == HalfFull));
 
   c_row_cross :
-  cover property (@(posedge clk) disable iff (!rst_n) chunk_valid_s1_q && chunk_cross_s1_q);
+  cover property (@(posedge clk) disable iff (!checks_live) chunk_valid_s1_q && chunk_cross_s1_q);
 
   c_flush :
-  cover property (@(posedge clk) disable iff (!rst_n) pack_state_q == PackFlush);
+  cover property (@(posedge clk) disable iff (!checks_live) pack_state_q == PackFlush);
 
   c_abort :
   cover property (@(posedge clk) disable iff (!hard_rst_n)
@@ -281,6 +314,7 @@ bind dzg_ldpc_egress dzg_ldpc_egress_checker u_egress_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .hard_rst_n              (hard_rst_n),
+    .regs_all_soft_reset     (regs_all_soft_reset),
     .ctrl_egress_valid       (ctrl_egress_valid),
     .egress_ctrl_ready       (egress_ctrl_ready),
     .ctrl_egress_job         (ctrl_egress_job),
@@ -306,6 +340,7 @@ bind dzg_ldpc_egress dzg_ldpc_egress_checker u_egress_checker (
     .beat_count_q            (u_out.beat_count_q),
     .info_push               (u_out.info_push),
     .info_pop                (u_out.info_pop),
+    .beat_pop                (u_out.beat_pop),
     .pack_state_q            (u_pack.pack_state_q),
     .chunk_cross_s1_q        (u_pack.cross_s1_q),
     .chunk_valid_s1_q        (u_pack.chunk_valid_s1_q)

@@ -11,6 +11,7 @@ module dzg_ldpc_ingress_checker
     input logic                        clk,
     input logic                        rst_n,
     input logic                        hard_rst_n,
+    input logic                        regs_all_soft_reset,
     input logic                        s_axis_tvalid,
     input logic                        s_axis_tready,
     input logic       [         127:0] s_axis_tdata,
@@ -34,9 +35,11 @@ module dzg_ldpc_ingress_checker
 
   localparam int PTR_W = $clog2(DESC_SLOTS);
 
-  // Checks start one cycle after reset release, so that they do not sample
-  // rst_n, which the design uses asynchronously.
-  logic         checks_on;
+  // Checks start one cycle after a reset. The initializers keep them off until
+  // a reset edge is seen, because under a random start state rst_n can read
+  // high at the first clock edge, before the synchronizer has cleared.
+  logic         datapath_reset_seen = 1'b0;
+  logic         checks_on = 1'b0;
   logic         stream_on;
   logic [  1:0] ready_age_q;
   logic [128:0] source_beat;
@@ -51,12 +54,13 @@ module dzg_ldpc_ingress_checker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      datapath_reset_seen  <= 1'b1;
       checks_on   <= 1'b0;
       ready_age_q <= '0;
     end else begin
-      checks_on <= 1'b1;
+      checks_on <= datapath_reset_seen;
       if (ready_age_q != 2'd2) ready_age_q <= ready_age_q + 1'b1;
     end
   end
@@ -74,6 +78,16 @@ module dzg_ldpc_ingress_checker
   // ready_age_q is cleared by the reset itself, so this also holds in reset
   a_ready_after_reset :
   assert property (@(posedge clk) clocked && s_axis_tready |-> (ready_age_q == 2'd2));
+
+  // The soft-reset request, a hard-reset flop, closes the port a cycle before
+  // the datapath reset lands and holds it closed across the cycle in which it
+  // lands, so the framing and the header pulse never sample the datapath then
+  a_ready_low_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!stream_on) regs_all_soft_reset |-> !s_axis_tready);
+
+  a_closed_before_clear :
+  assert property (@(posedge clk) disable iff (!stream_on || !clocked)
+    $fell(rst_n) |-> $past(regs_all_soft_reset) && regs_all_soft_reset);
 
   a_ready_known :
   assert property (@(posedge clk) disable iff (!stream_on) !$isunknown(s_axis_tready));
@@ -210,6 +224,7 @@ bind dzg_ldpc_ingress dzg_ldpc_ingress_checker u_ingress_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .hard_rst_n              (hard_rst_n),
+    .regs_all_soft_reset     (regs_all_soft_reset),
     .s_axis_tvalid           (s_axis_tvalid),
     .s_axis_tready           (s_axis_tready),
     .s_axis_tdata            (s_axis_tdata),
