@@ -32,9 +32,10 @@ module dzg_beat_packer #(
   // Output register
   // ===========================================================================
 
-  // in_flush is high while the source is in reset. A beat already held stays
-  // until taken. A packet left open is then closed by the closing beat that
-  // came with its last loaded beat, and no source beat is taken before that.
+  // in_flush is high while a reset of the source is requested, from the cycle
+  // before that reset takes effect. A beat already held stays until taken. A
+  // packet left open is then closed by the closing beat that came with its
+  // last loaded beat, and no source beat is taken before that.
   logic             tvalid_q;
   logic [WIDTH-1:0] tdata_q;
   logic             tlast_q;

@@ -45,9 +45,9 @@ module dzg_polar
   // ===========================================================================
 
   logic hard_rst_n;
-  logic datapath_arst_n;
   logic rst_n;
   logic regs_all_soft_reset;
+  logic reset_regs_datapath_alive;
 
   dzg_reset_sync u_hard_reset_sync (
       .clk   (aclk),
@@ -55,13 +55,12 @@ module dzg_polar
       .rst_n (hard_rst_n)
   );
 
-  // Soft reset comes from a register flop, so the combined request is glitch free
-  assign datapath_arst_n = hard_rst_n & ~regs_all_soft_reset;
-
-  dzg_reset_sync u_datapath_reset_sync (
-      .clk   (aclk),
-      .arst_n(datapath_arst_n),
-      .rst_n (rst_n)
+  dzg_soft_reset u_soft_reset (
+      .clk           (aclk),
+      .hard_rst_n    (hard_rst_n),
+      .soft_reset    (regs_all_soft_reset),
+      .rst_n         (rst_n),
+      .datapath_alive(reset_regs_datapath_alive)
   );
 
   // ===========================================================================
@@ -146,8 +145,8 @@ module dzg_polar
 
   dzg_polar_regs u_regs (
       .clk                      (aclk),
-      .rst_n                    (rst_n),
       .hard_rst_n               (hard_rst_n),
+      .reset_regs_datapath_alive(reset_regs_datapath_alive),
       .s_axil_awvalid           (s_axil_awvalid),
       .s_axil_awready           (s_axil_awready),
       .s_axil_awaddr            (s_axil_awaddr),
@@ -188,6 +187,7 @@ module dzg_polar
       .s_axis_tready                (s_axis_tready),
       .s_axis_tdata                 (s_axis_tdata),
       .s_axis_tlast                 (s_axis_tlast),
+      .regs_all_soft_reset          (regs_all_soft_reset),
       .ingress_chmem_wr_valid       (ingress_chmem_wr_valid),
       .ingress_chmem_wr_bank        (ingress_chmem_wr_bank),
       .ingress_chmem_wr_half        (ingress_chmem_wr_half),
@@ -339,6 +339,7 @@ module dzg_polar
       .clk                         (aclk),
       .rst_n                       (rst_n),
       .hard_rst_n                  (hard_rst_n),
+      .regs_all_soft_reset         (regs_all_soft_reset),
       .sched_egress_token_valid    (sched_egress_token_valid),
       .egress_sched_token_ready    (egress_sched_token_ready),
       .sched_egress_token          (sched_egress_token),

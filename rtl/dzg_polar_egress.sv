@@ -8,6 +8,7 @@ module dzg_polar_egress
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         hard_rst_n,
+    input  logic                         regs_all_soft_reset,
     // job tokens
     input  logic                         sched_egress_token_valid,
     output logic                         egress_sched_token_ready,
@@ -55,6 +56,14 @@ module dzg_polar_egress
   assign jobq_push = sched_egress_token_valid && egress_sched_token_ready;
   assign jobq_trace_valid = (jobq_count_q != '0);
   assign jobq_trace_token = jobq_q[jobq_rd_ptr_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      datapath_alive_q <= 1'b0;
+    end else begin
+      datapath_alive_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,15 +192,9 @@ module dzg_polar_egress
   // ===========================================================================
 
   // The output register and the register events sit on the hard reset, so a
-  // beat held when the soft reset takes effect survives it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      datapath_alive_q <= 1'b0;
-    end else begin
-      datapath_alive_q <= 1'b1;
-    end
-  end
-
+  // beat held when the soft reset takes effect survives it. The packer is
+  // flushed by the soft-reset request, which starts a cycle before the
+  // datapath reset lands, so it never samples the datapath while it clears.
   dzg_beat_packer #(
       .WIDTH     (64),
       .CLOSE_USER(1'b1)
@@ -204,7 +207,7 @@ module dzg_polar_egress
       .in_last      (send_packer_last),
       .in_user      (send_packer_last),
       .in_close_data(send_packer_close_data),
-      .in_flush     (!datapath_alive_q),
+      .in_flush     (regs_all_soft_reset),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),

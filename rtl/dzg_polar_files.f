@@ -1,6 +1,7 @@
 rtl/dzg_polar_pkg.sv
 rtl/dzg_polar_table.sv
 rtl/dzg_reset_sync.sv
+rtl/dzg_soft_reset.sv
 rtl/dzg_ram_sp.sv
 rtl/dzg_axil_slave.sv
 rtl/dzg_beat_packer.sv

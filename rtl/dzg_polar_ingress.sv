@@ -13,6 +13,7 @@ module dzg_polar_ingress
     output logic         s_axis_tready,
     input  logic [127:0] s_axis_tdata,
     input  logic         s_axis_tlast,
+    input  logic         regs_all_soft_reset,
 
     output logic                      ingress_chmem_wr_valid,
     output logic                      ingress_chmem_wr_bank,
@@ -111,7 +112,9 @@ module dzg_polar_ingress
     else port_ready = 1'b1;
   end
 
-  assign s_axis_tready = run_q[1] && port_ready;
+  // The soft-reset request closes the port a cycle before the datapath reset
+  // lands, so the framing flops never sample the datapath while it clears
+  assign s_axis_tready = !regs_all_soft_reset && run_q[1] && port_ready;
   assign beat_take     = s_axis_tvalid && s_axis_tready;
   assign hdr_take      = beat_take && !in_packet_q;
   assign hdr_good      = hdr_take && (port_err == ERR_NONE);

@@ -6,8 +6,8 @@ module dzg_polar_regs
   import dzg_polar_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
     input logic hard_rst_n,
+    input logic reset_regs_datapath_alive,
 
     input  logic        s_axil_awvalid,
     output logic        s_axil_awready,
@@ -149,22 +149,15 @@ module dzg_polar_regs
 
   // Jobs are counted from header to status beat, so that the ones lost in a
   // soft reset can be added to JOBS_ABORTED. A job whose output has started
-  // survives, because egress still closes it with a status beat.
-  logic               datapath_alive_q;
+  // survives, because egress still closes it with a status beat. The datapath
+  // reset is read through its hard-reset copy, which is steady while the
+  // clear lands.
   logic [FlightW-1:0] flight_count;
   logic [FlightW-1:0] flight_next;
   logic [FlightW-1:0] flight_survivors;
   logic [FlightW-1:0] flight_dropped;
   logic [FlightW-1:0] flight_q;
   logic [FlightW-1:0] dropped_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      datapath_alive_q <= 1'b0;
-    end else begin
-      datapath_alive_q <= 1'b1;
-    end
-  end
 
   // A status beat of a job already counted as dropped must not wrap the count
   always_comb begin
@@ -173,10 +166,12 @@ module dzg_polar_regs
       flight_count = flight_count - 1'b1;
     end
 
-    flight_survivors = FlightW'(egress_regs_out_packet && !egress_regs_status_valid);
+    // A beat loaded at the edge that accepts a status beat opens the next
+    // packet, so the packet flag alone names the job whose output has started
+    flight_survivors = FlightW'(egress_regs_out_packet);
     flight_next      = flight_count;
     flight_dropped   = '0;
-    if (!datapath_alive_q) begin
+    if (!reset_regs_datapath_alive) begin
       flight_next = flight_survivors;
       if (flight_count > flight_survivors) begin
         flight_dropped = flight_count - flight_survivors;
@@ -279,7 +274,8 @@ module dzg_polar_regs
 
   logic busy;
 
-  assign busy = (flight_q != '0) || sched_regs_busy;
+  // The datapath's busy flag is read only while the datapath is out of reset
+  assign busy = (flight_q != '0) || (sched_regs_busy && reset_regs_datapath_alive);
 
   always_comb begin
     case (read_index)

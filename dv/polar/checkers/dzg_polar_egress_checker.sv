@@ -8,6 +8,7 @@ module dzg_polar_egress_checker
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 hard_rst_n,
+    input logic                                 regs_all_soft_reset,
     // tokens and buffers
     input logic                                 sched_egress_token_valid,
     input logic                                 egress_sched_token_ready,
@@ -37,7 +38,8 @@ module dzg_polar_egress_checker
     input logic                                 trace_start,
     input logic          [             K_W-1:0] trace_k,
     input logic          [$clog2(JOBQ_DEPTH):0] jobq_count_q,
-    input logic          [$clog2(JOBQ_DEPTH):0] send_count_q
+    input logic          [$clog2(JOBQ_DEPTH):0] send_count_q,
+    input logic                                 packer_beat_load
 );
 
   // ===========================================================================
@@ -88,6 +90,26 @@ module dzg_polar_egress_checker
       m_axis_tvalid |-> egress_regs_out_packet)
   else $error("egress: beat presented outside a packet");
 
+  // A flop whose reset is already low at time zero gets no reset edge in
+  // simulation, so these checks start after an edge in reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!hard_rst_n) reset_seen <= 1'b1;
+  end
+
+  // The soft-reset request, a hard-reset flop, stops every beat load into
+  // the output register a cycle before the datapath reset lands and across
+  // the cycle in which it lands, so the packer never samples the datapath then
+  a_no_load_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!hard_rst_n) regs_all_soft_reset |-> !packer_beat_load)
+  else $error("egress: beat loaded while a soft reset is requested");
+
+  a_stopped_before_clear :
+  assert property (@(posedge clk) disable iff (!hard_rst_n || !reset_seen)
+      $fell(rst_n) |-> $past(regs_all_soft_reset) && regs_all_soft_reset)
+  else $error("egress: datapath reset fell without beat loads stopped the cycle before");
+
   a_no_token_in_reset :
   assert property (@(posedge clk) disable iff (!hard_rst_n) !rst_n |-> !egress_sched_token_ready)
   else $error("egress: token port ready during soft reset");
@@ -95,6 +117,17 @@ module dzg_polar_egress_checker
   // ===========================================================================
   // Status beats in token order
   // ===========================================================================
+
+  // A random start state is not checked before the first reset, because rst_n
+  // can read high at the first clock edge, before the synchronizer has cleared.
+  logic datapath_reset_seen = 1'b0;
+  logic checks_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) datapath_reset_seen <= 1'b1;
+  end
+
+  assign checks_live = rst_n && datapath_reset_seen;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -175,34 +208,34 @@ module dzg_polar_egress_checker
 
   for (genvar b = 0; b < TBUFS; b++) begin : g_buf
     a_one_side :
-    assert property (@(posedge clk) disable iff (!rst_n) !(buf_write[b] && buf_read[b]))
+    assert property (@(posedge clk) disable iff (!checks_live) !(buf_write[b] && buf_read[b]))
     else $error("egress: traceback buffer %0d written and read in one cycle", b);
 
     a_read_after_record :
-    assert property (@(posedge clk) disable iff (!rst_n) buf_read[b] |-> record_valid_q[b])
+    assert property (@(posedge clk) disable iff (!checks_live) buf_read[b] |-> record_valid_q[b])
     else $error("egress: traceback buffer %0d read before its record", b);
 
     a_write_before_record :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_live)
         buf_write[b] |-> !record_valid_q[b] && !(result_valid_e1 && (result_buf_e1 == TBUF_W'(b))))
     else $error("egress: traceback buffer %0d written after its record", b);
 
     a_one_record :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_live)
         list_egress_result_valid && (list_egress_result_buf == TBUF_W'(b)) |->
         !record_valid_q[b] && !(result_valid_e1 && (result_buf_e1 == TBUF_W'(b))))
     else $error("egress: second record for traceback buffer %0d before its release", b);
 
     // The release clears the record, so a second release without a new record fails
     a_free_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_live)
         egress_sched_tbuf_free_valid && (egress_sched_tbuf_free_index == TBUF_W'(b)) |->
         record_valid_q[b])
     else $error("egress: traceback buffer %0d released without a record", b);
   end
 
   a_free_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       egress_sched_tbuf_free_valid |-> int'(egress_sched_tbuf_free_index) < TBUFS)
   else $error("egress: release of traceback buffer %0d", egress_sched_tbuf_free_index);
 
@@ -211,7 +244,8 @@ module dzg_polar_egress_checker
   // ===========================================================================
 
   a_half_write_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) half_wr_valid |-> half_busy_q[half_wr_half])
+  assert property (@(posedge clk) disable iff (!checks_live)
+      half_wr_valid |-> half_busy_q[half_wr_half])
   else $error("egress: write to free payload half %0d", half_wr_half);
 
   int trace_cycles;
@@ -235,16 +269,16 @@ module dzg_polar_egress_checker
   // hand-off to the send queue may wait longer for room, which is not
   // traceback time.
   a_trace_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_live)
       trace_cycles >= 0 |-> trace_cycles <= trace_limit)
   else $error("egress: traceback longer than K + 8 cycles");
 
   a_jobq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(jobq_count_q) <= JOBQ_DEPTH)
+  assert property (@(posedge clk) disable iff (!checks_live) int'(jobq_count_q) <= JOBQ_DEPTH)
   else $error("egress: job queue overflow");
 
   a_send_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(send_count_q) <= JOBQ_DEPTH)
+  assert property (@(posedge clk) disable iff (!checks_live) int'(send_count_q) <= JOBQ_DEPTH)
   else $error("egress: send queue overflow");
 
   // ===========================================================================
@@ -255,10 +289,10 @@ module dzg_polar_egress_checker
   cover property (@(posedge clk) disable iff (!hard_rst_n) m_axis_tvalid && !m_axis_tready);
 
   c_both_halves :
-  cover property (@(posedge clk) disable iff (!rst_n) half_busy_q == '1);
+  cover property (@(posedge clk) disable iff (!checks_live) half_busy_q == '1);
 
   c_all_records :
-  cover property (@(posedge clk) disable iff (!rst_n) record_valid_q == '1);
+  cover property (@(posedge clk) disable iff (!checks_live) record_valid_q == '1);
 
   c_abort :
   cover property (@(posedge clk) disable iff (!hard_rst_n)
@@ -270,6 +304,7 @@ bind dzg_polar_egress dzg_polar_egress_checker u_egress_checker (
     .clk                         (clk),
     .rst_n                       (rst_n),
     .hard_rst_n                  (hard_rst_n),
+    .regs_all_soft_reset         (regs_all_soft_reset),
     .sched_egress_token_valid    (sched_egress_token_valid),
     .egress_sched_token_ready    (egress_sched_token_ready),
     .sched_egress_token          (sched_egress_token),
@@ -296,5 +331,6 @@ bind dzg_polar_egress dzg_polar_egress_checker u_egress_checker (
     .trace_start                 (u_trace.trace_start),
     .trace_k                     (jobq_trace_token.k),
     .jobq_count_q                (jobq_count_q),
-    .send_count_q                (u_send.queue_count_q)
+    .send_count_q                (u_send.queue_count_q),
+    .packer_beat_load            (u_packer.beat_load)
 );

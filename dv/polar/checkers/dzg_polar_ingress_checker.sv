@@ -12,6 +12,7 @@ module dzg_polar_ingress_checker
     input logic                           clk,
     input logic                           rst_n,
     input logic                           hard_rst_n,
+    input logic                           regs_all_soft_reset,
     input logic                           s_axis_tvalid,
     input logic                           s_axis_tready,
     input logic                           s_axis_tlast,
@@ -92,6 +93,18 @@ module dzg_polar_ingress_checker
   a_ready_after_reset :
   assert property (@(posedge clk) clocked && reset_seen && s_axis_tready |-> (ready_age_q == 2'd2))
   else $error("polar ingress: tready high within two cycles of the datapath reset release");
+
+  // The soft-reset request, a hard-reset flop, closes the port a cycle before
+  // the datapath reset lands and holds it closed across the cycle in which it
+  // lands, so the framing and the header pulse never sample the datapath then
+  a_ready_low_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!stream_live) regs_all_soft_reset |-> !s_axis_tready)
+  else $error("polar ingress: tready high while a soft reset is requested");
+
+  a_closed_before_clear :
+  assert property (@(posedge clk) disable iff (!stream_live || !clocked)
+      $fell(rst_n) |-> $past(regs_all_soft_reset) && regs_all_soft_reset)
+  else $error("polar ingress: datapath reset fell without the port closed the cycle before");
 
   a_ready_known :
   assert property (@(posedge clk) disable iff (!stream_live) !$isunknown(s_axis_tready))
@@ -326,22 +339,24 @@ module dzg_polar_ingress_checker
 
   // Once ready has risen after a reset, the port stalls a header only for a
   // full descriptor queue, and an LLR beat only while its bank is held. The
-  // bank is known from the reports once every earlier job has reported.
+  // bank is known from the reports once every earlier job has reported. A
+  // soft-reset request closes the port a cycle before the reset lands.
   a_header_no_bubble :
   assert property (@(posedge clk) disable iff (!checks_live)
-      (ready_age_q == 2'd2) && !in_packet_q && (int'(desc_reserved_q) < DESC_DEPTH)
-      |-> s_axis_tready)
+      (ready_age_q == 2'd2) && !regs_all_soft_reset && !in_packet_q &&
+      (int'(desc_reserved_q) < DESC_DEPTH) |-> s_axis_tready)
   else $error("polar ingress: header stalled with a descriptor entry free");
 
   a_discard_no_bubble :
   assert property (@(posedge clk) disable iff (!checks_live)
-      (ready_age_q == 2'd2) && in_packet_q && !job_good_q |-> s_axis_tready)
+      (ready_age_q == 2'd2) && !regs_all_soft_reset && in_packet_q && !job_good_q
+      |-> s_axis_tready)
   else $error("polar ingress: dropped beat stalled");
 
   a_llr_no_bubble :
   assert property (@(posedge clk) disable iff (!checks_live)
-      (ready_age_q == 2'd2) && in_packet_q && job_good_q && (goods_q == reports_q + 1)
-      && (held_q[report_bank_q] == '0) |-> s_axis_tready)
+      (ready_age_q == 2'd2) && !regs_all_soft_reset && in_packet_q && job_good_q &&
+      (goods_q == reports_q + 1) && (held_q[report_bank_q] == '0) |-> s_axis_tready)
   else $error("polar ingress: LLR beat stalled with its bank free");
 
 endmodule
@@ -354,6 +369,7 @@ bind dzg_polar_ingress dzg_polar_ingress_checker #(
     .clk                          (clk),
     .rst_n                        (rst_n),
     .hard_rst_n                   (hard_rst_n),
+    .regs_all_soft_reset          (regs_all_soft_reset),
     .s_axis_tvalid                (s_axis_tvalid),
     .s_axis_tready                (s_axis_tready),
     .s_axis_tlast                 (s_axis_tlast),

@@ -31,7 +31,7 @@ module dzg_polar_regs_checker
     input logic          [ 9:0] write_index,
     input logic                 write_err_status,
     input logic                 clear_counters,
-    input logic                 datapath_alive_q,
+    input logic                 reset_regs_datapath_alive,
     input logic          [ 7:0] flight_q,
     input logic          [ 7:0] dropped_q,
     input logic          [ 7:0] err_status_q,
@@ -301,7 +301,7 @@ module dzg_polar_regs_checker
   // Lost jobs are counted only in the cycle after the datapath was in reset
   a_drop_in_reset :
   assert property (@(posedge clk) disable iff (!hard_rst_n) dropped_q != '0 |-> !$past(
-      datapath_alive_q
+      reset_regs_datapath_alive
   ))
   else $error("regs: jobs counted as dropped outside a soft reset");
 
@@ -313,11 +313,18 @@ module dzg_polar_regs_checker
   // Soft reset
   // ===========================================================================
 
-  // A header taken at the edge where the soft reset lands is reported in the
-  // first cycle of the reset, never later
+  // reset_regs_datapath_alive is the hard-reset copy of the datapath reset.
+  // It falls in the cycle after the request, when the datapath clear lands.
+  a_copy_after_request :
+  assert property (@(posedge clk) disable iff (!hard_rst_n)
+      regs_all_soft_reset |=> !reset_regs_datapath_alive)
+  else $error("regs: datapath still out of reset in the cycle after a soft reset request");
+
+  // The input port closes with the request, so a header taken at the commit
+  // edge is reported before the datapath clear lands, and none after it
   a_no_header_in_reset :
   assert property (@(posedge clk) disable iff (!hard_rst_n)
-      !datapath_alive_q && ingress_regs_hdr_accepted |-> $past(datapath_alive_q))
+      !reset_regs_datapath_alive |-> !ingress_regs_hdr_accepted)
   else $error("regs: header accepted while the datapath is in reset");
 
   c_write_read_same_cycle :
@@ -365,7 +372,7 @@ bind dzg_polar_regs dzg_polar_regs_checker u_regs_checker (
     .write_index              (write_index),
     .write_err_status         (write_err_status),
     .clear_counters           (clear_counters),
-    .datapath_alive_q         (datapath_alive_q),
+    .reset_regs_datapath_alive(reset_regs_datapath_alive),
     .flight_q                 (flight_q),
     .dropped_q                (dropped_q),
     .err_status_q             (err_status_q),

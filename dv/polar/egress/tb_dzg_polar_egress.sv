@@ -15,6 +15,7 @@ module tb;
   logic clk = 1'b0;
   logic hard_rst_n = 1'b0;
   logic rst_n = 1'b0;
+  logic soft_reset = 1'b0;
 
   always #1302ps clk = ~clk;
 
@@ -43,6 +44,7 @@ module tb;
       .clk                         (clk),
       .rst_n                       (rst_n),
       .hard_rst_n                  (hard_rst_n),
+      .regs_all_soft_reset         (soft_reset),
       .sched_egress_token_valid    (sched_egress_token_valid),
       .egress_sched_token_ready    (egress_sched_token_ready),
       .sched_egress_token          (sched_egress_token),
@@ -258,14 +260,15 @@ module tb;
   // Soft reset
   // ===========================================================================
 
-  // The datapath reset falls just after an edge. A beat held then stays
-  // until taken, and a packet left open is closed by an aborted status beat.
-  task automatic soft_reset();
+  // The request rises at an edge and the datapath reset falls just after the
+  // next one. A beat held at the request stays until taken, and a packet
+  // left open is closed by an aborted status beat.
+  task automatic request_soft_reset();
     beat_t         held  [$];
     polar_status_t close;
     logic          open;
     @(posedge clk);
-    rst_n <= 1'b0;
+    soft_reset <= 1'b1;
     sched_egress_token_valid <= 1'b0;
     list_egress_tb_wr_valid <= 1'b0;
     list_egress_result_valid <= 1'b0;
@@ -284,9 +287,13 @@ module tb;
     end
     expect_queue = held;
     soft_resets++;
+    @(posedge clk);
+    rst_n <= 1'b0;
     tbuf_busy <= '0;
     tbuf_next = 0;
     repeat ($urandom_range(2, 20)) @(posedge clk);
+    soft_reset <= 1'b0;
+    repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
@@ -331,7 +338,7 @@ module tb;
           end
         join_any
         disable fork;
-        soft_reset();
+        request_soft_reset();
       end else begin
         run_jobs(jobs_per_phase);
       end

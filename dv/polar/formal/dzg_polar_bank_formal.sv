@@ -43,6 +43,7 @@ module dzg_polar_bank_formal
       .clk                          (clk),
       .rst_n                        (rst_n),
       .hard_rst_n                   (rst_n),
+      .regs_all_soft_reset          (1'b0),
       .s_axis_tvalid                (free_tvalid),
       .s_axis_tready                (tready),
       .s_axis_tdata                 (free_tdata),

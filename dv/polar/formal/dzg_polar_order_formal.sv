@@ -108,6 +108,7 @@ module dzg_polar_order_formal
       .clk                         (clk),
       .rst_n                       (rst_n),
       .hard_rst_n                  (rst_n),
+      .regs_all_soft_reset         (1'b0),
       .sched_egress_token_valid    (token_valid),
       .egress_sched_token_ready    (token_ready),
       .sched_egress_token          (token),

@@ -28,6 +28,7 @@ module tb_dzg_polar_ingress;
   logic                             clk;
   logic                             rst_n;
   logic                             hard_rst_n;
+  logic                             soft_reset_request = 1'b0;
   logic                             s_axis_tvalid;
   logic                             s_axis_tready;
   logic        [             127:0] s_axis_tdata;
@@ -56,6 +57,7 @@ module tb_dzg_polar_ingress;
       .clk                          (clk),
       .rst_n                        (rst_n),
       .hard_rst_n                   (hard_rst_n),
+      .regs_all_soft_reset          (soft_reset_request),
       .s_axis_tvalid                (s_axis_tvalid),
       .s_axis_tready                (s_axis_tready),
       .s_axis_tdata                 (s_axis_tdata),
@@ -184,7 +186,8 @@ module tb_dzg_polar_ingress;
   // ===========================================================================
 
   // The bench stands in for both synchronizers: the framing domain comes out
-  // of reset ahead of the datapath, as in the top level.
+  // of reset ahead of the datapath, and the datapath reset lands a cycle after
+  // the soft-reset request, as in the top level.
   int    epoch = 0;
   int    good_descs = 0;
   int    good_loads = 0;
@@ -196,7 +199,7 @@ module tb_dzg_polar_ingress;
 
   task automatic soft_reset(input beat_t next);
     @(negedge clk);
-    rst_n    = 1'b0;
+    soft_reset_request = 1'b1;
     in_reset = 1'b1;
     epoch++;
     soft_resets++;
@@ -209,12 +212,16 @@ module tb_dzg_polar_ingress;
     s_axis_tvalid = 1'b1;
     s_axis_tdata = next.data;
     s_axis_tlast = next.last;
+    @(negedge clk);
+    if (s_axis_tready) fail("tready high with a soft reset requested");
+    rst_n = 1'b0;
     repeat (4) begin
       @(negedge clk);
       if (s_axis_tready) fail("tready high during soft reset");
     end
     // ready rises on the second edge after the release, so a beat can be taken
     // at the third
+    soft_reset_request = 1'b0;
     rst_n = 1'b1;
     @(negedge clk);
     if (s_axis_tready) fail("tready high one cycle after the reset release");

@@ -47,8 +47,8 @@ module tb;
 
   dzg_polar_regs u_dut (
       .clk                      (clk),
-      .rst_n                    (rst_n),
       .hard_rst_n               (hard_rst_n),
+      .reset_regs_datapath_alive(rst_n),
       .s_axil_awvalid           (s_axil_awvalid),
       .s_axil_awready           (s_axil_awready),
       .s_axil_awaddr            (s_axil_awaddr),
@@ -77,12 +77,18 @@ module tb;
       .sched_regs_busy          (sched_regs_busy)
   );
 
-  // Datapath reset as the top level builds it: asserted at once, released
-  // through two flops
+  // Datapath reset as the top level builds it: asserted a cycle after the
+  // request, released with it through two flops
+  logic       request_d_q;
   logic       datapath_arst_n;
   logic [1:0] datapath_sync_q;
 
-  assign datapath_arst_n = hard_rst_n && !regs_all_soft_reset;
+  always_ff @(posedge clk or negedge hard_rst_n) begin
+    if (!hard_rst_n) request_d_q <= 1'b0;
+    else request_d_q <= regs_all_soft_reset;
+  end
+
+  assign datapath_arst_n = hard_rst_n && !(regs_all_soft_reset && request_d_q);
 
   always_ff @(posedge clk or negedge datapath_arst_n) begin
     if (!datapath_arst_n) datapath_sync_q <= '0;
@@ -415,11 +421,13 @@ module tb;
     check_read(RegStatus, 32'h0000_000B, RespOkay, "STATUS in soft reset");
     model_aborted += model_flight - 1;
     repeat (3) @(posedge clk);
+    // the packet closes at the edge that accepts its status beat, so the
+    // packet flag falls as the status event rises
     egress_regs_status_valid <= 1'b1;
     egress_regs_status       <= random_status(ERR_ABORTED);
+    egress_regs_out_packet   <= 1'b0;
     @(posedge clk);
     egress_regs_status_valid <= 1'b0;
-    egress_regs_out_packet   <= 1'b0;
     model_out++;
     model_aborted++;
     model_flight = 0;
