@@ -5,5 +5,6 @@ dv/tb/dzg_axil_master.sv
 dv/tb/dzg_tdec_scoreboard.sv
 dv/tb/dzg_axis_checker.sv
 dv/tb/dzg_axil_checker.sv
+dv/tb/dzg_soft_reset_monitor.sv
 dv/checkers/dzg_tdec_checker.sv
 dv/tb/tb_dzg_tdec.sv

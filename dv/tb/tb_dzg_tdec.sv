@@ -220,6 +220,21 @@ module tb;
     .iterctl_all_hi_cfg (iterctl_all_hi_cfg)
   );
 
+  // rst_n is the output of the datapath reset synchronizer. The netlist shell
+  // has no such net, so there the connection makes an undriven one that never
+  // falls.
+  bind dzg_tdec dzg_soft_reset_monitor u_soft_reset_monitor (
+    .aclk          (aclk),
+    .aresetn       (aresetn),
+    .rst_n         (rst_n),
+    .s_axis_tready (s_axis_tready),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tuser  (m_axis_tuser)
+  );
+
   // ===========================================================================
   // Test settings
   // ===========================================================================
@@ -235,6 +250,10 @@ module tb;
   int unsigned interval_nw     = 32;
   int          rate_job        = -1;
   int unsigned rate_min        = 990;
+  int unsigned reset_cycles    = RESET_CYCLES;
+  int          assert_edge     = -1;
+  bit          isolation       = 1'b0;
+  int unsigned header_edge_min = 0;
 
   int unsigned register_checks = 0;
   int unsigned input_jobs      = 0;
@@ -257,6 +276,10 @@ module tb;
     void'($value$plusargs("INTERVAL_NW=%d", interval_nw));
     void'($value$plusargs("RATE_JOB=%d", rate_job));
     void'($value$plusargs("RATE_MIN=%d", rate_min));
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
+    void'($value$plusargs("ASSERT_EDGE=%d", assert_edge));
+    void'($value$plusargs("HEADER_EDGE_MIN=%d", header_edge_min));
+    isolation     = $test$plusargs("ISOLATION");
     regs_required = $test$plusargs("REGS");
     if (gap_percent > 99) gap_percent = 99;
     if (ready_percent < 1) ready_percent = 1;
@@ -358,9 +381,10 @@ module tb;
 
   // One command a line: trigger (pre, post, sN after N status beats, or hN,
   // iN, oN, cN counted from the previous command), op (W write, R read, P
-  // poll until equal, D idle cycles, H hard reset, S soft reset, B output
+  // poll until equal, D idle cycles, H hard reset, S soft reset, F soft
+  // reset with the output flowing, X soft reset around a header, B output
   // stall, E input packet limit), address, data, mask (wstrb for W, phases
-  // for H and S) and response. Read data may be @name for a value the
+  // for H, S and F) and response. Read data may be @name for a value the
   // testbench tallies itself. The full format is kept with the recipes.
   typedef struct {
     string       trigger;
@@ -481,6 +505,8 @@ module tb;
         if (value[0]) soft_reset_begin(command.mask, where);
         else soft_reset_end(where);
       end
+      "F": soft_reset_flowing(command.mask, where);
+      "X": soft_reset_header(int'(command.addr), int'(value), where);
       "B": output_stall_until_backpressure(int'(command.addr), where);
       "E": u_source.packet_budget = int'(value);
       "O": axil_overlap(where);
@@ -540,14 +566,17 @@ module tb;
   // Resets and output stalls
   // ===========================================================================
 
-  localparam logic [11:0] ADDR_ID         = 12'h000;
-  localparam logic [11:0] ADDR_CTRL       = 12'h00C;
-  localparam logic [11:0] ADDR_CRC_POLY_A = 12'h014;
-  localparam logic [31:0] ID_VALUE        = 32'h445A_4754;
-  localparam longint      DECODING_RECENT = 300;
-  localparam longint      STALL_LIMIT     = 400_000;
+  localparam logic [11:0] ADDR_ID           = 12'h000;
+  localparam logic [11:0] ADDR_CTRL         = 12'h00C;
+  localparam logic [11:0] ADDR_CRC_POLY_A   = 12'h014;
+  localparam logic [11:0] ADDR_JOBS_IN      = 12'h020;
+  localparam logic [11:0] ADDR_JOBS_OUT     = 12'h024;
+  localparam logic [11:0] ADDR_JOBS_ABORTED = 12'h02C;
+  localparam logic [31:0] ID_VALUE          = 32'h445A_4754;
+  localparam longint      DECODING_RECENT   = 300;
+  localparam longint      STALL_LIMIT       = 400_000;
 
-  // phase bits of the mask field of H and S commands
+  // phase bits of the mask field of H, S and F commands
   localparam int PHASE_INPUT    = 0;
   localparam int PHASE_OUTPUT   = 1;
   localparam int PHASE_DECODING = 2;
@@ -663,12 +692,172 @@ module tb;
   task automatic soft_reset_end(input string where);
     logic [1:0] resp;
     if (!in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset not in force"});
+    output_at_rest(where);
     @(negedge aclk);
     u_scoreboard.soft_reset_end(u_source.packets_accepted);
+    check_job_counts(where);
     in_soft_reset = 1'b0;
     u_axil.write(ADDR_CTRL, 32'h0, 4'hF, resp);
     register_checks++;
     if (resp !== 2'b00) dzg_tb_pkg::report_error($sformatf("%s: soft reset release answered %0d", where, resp));
+  endtask
+
+  // ===========================================================================
+  // Soft resets under flowing output and around a header
+  // ===========================================================================
+
+  localparam longint REST_LIMIT      = 5000;
+  localparam longint FALL_LIMIT      = 64;
+  localparam longint FALL_AFTER_MAX  = 3;
+  localparam int     HEADER_HOLD_MIN = 4;
+
+  longint      bvalid_rise_edge;
+  longint      header_edge;
+  bit          bvalid_seen;
+  int unsigned header_edge_hits;
+
+  initial begin
+    bvalid_rise_edge = -1;
+    header_edge      = -1;
+  end
+
+  // edge after which bvalid is high, and the edge of the latest header
+  always @(posedge aclk) begin
+    if (s_axil_bvalid && !bvalid_seen) bvalid_rise_edge <= cycle - 1;
+    bvalid_seen <= s_axil_bvalid;
+    if (aresetn && s_axis_tvalid && s_axis_tready && !u_source.in_packet) header_edge <= cycle;
+  end
+
+  // Wait until the packet on the output is closed and the bus is empty, so
+  // that every job taken is either sent or dropped.
+  task automatic output_at_rest(input string where);
+    int unsigned quiet;
+    longint      start;
+    quiet = 0;
+    start = cycle;
+    while ((quiet < 4) && (cycle - start < REST_LIMIT) && !test_over) begin
+      @(posedge aclk);
+      quiet = (m_axis_tvalid || (u_scoreboard.beat_in_job != 0)) ? 0 : quiet + 1;
+    end
+    if (quiet < 4) begin
+      dzg_tb_pkg::report_error($sformatf("%s: output not at rest within %0d cycles of the soft reset, beat %0d of job %0d",
+                                         where, REST_LIMIT, u_scoreboard.beat_in_job, u_scoreboard.current_job));
+    end
+  endtask
+
+  // With the block at rest in soft reset: every header taken is in JOBS_IN,
+  // every job without a status beat of its own in JOBS_ABORTED, and a job
+  // closed by an aborted status beat is in both JOBS_OUT and JOBS_ABORTED.
+  task automatic check_job_counts(input string where);
+    logic [31:0] jobs_in;
+    logic [31:0] jobs_out;
+    logic [31:0] jobs_aborted;
+    logic [1:0]  resp;
+    u_axil.read(ADDR_JOBS_IN, jobs_in, resp);
+    u_axil.read(ADDR_JOBS_OUT, jobs_out, resp);
+    u_axil.read(ADDR_JOBS_ABORTED, jobs_aborted, resp);
+    register_checks += 4;
+    $display("TB job counts at cycle %0d: JOBS_IN %0d, JOBS_OUT %0d, JOBS_ABORTED %0d; expected %0d, %0d, %0d with %0d aborted status beats",
+             cycle, jobs_in, jobs_out, jobs_aborted, u_source.headers, u_scoreboard.status_beats,
+             u_scoreboard.aborted_jobs, u_scoreboard.aborted_beats);
+    if ((jobs_in !== 32'(u_source.headers)) || (jobs_out !== 32'(u_scoreboard.status_beats)) ||
+        (jobs_aborted !== 32'(u_scoreboard.aborted_jobs))) begin
+      dzg_tb_pkg::report_error($sformatf("%s: JOBS_IN %0d, JOBS_OUT %0d, JOBS_ABORTED %0d at rest in soft reset, expected %0d, %0d, %0d",
+                                         where, jobs_in, jobs_out, jobs_aborted, u_source.headers,
+                                         u_scoreboard.status_beats, u_scoreboard.aborted_jobs));
+    end
+    if (jobs_out + jobs_aborted !== jobs_in + 32'(u_scoreboard.aborted_beats)) begin
+      dzg_tb_pkg::report_error($sformatf("%s: JOBS_OUT %0d + JOBS_ABORTED %0d is not JOBS_IN %0d + %0d aborted status beats",
+                                         where, jobs_out, jobs_aborted, jobs_in, u_scoreboard.aborted_beats));
+    end
+  endtask
+
+  // The write goes out with address and data together and the output keeps
+  // its ready pattern. The scoreboard takes the beat on the bus in the cycle
+  // after the datapath reset falls, which must be within FALL_AFTER_MAX
+  // cycles of the rise of bvalid.
+  task automatic soft_reset_flowing(input logic [31:0] phases, input string where);
+    logic [1:0]  resp;
+    int unsigned falls;
+    int unsigned delay;
+    longint      start;
+    longint      after;
+    if (in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset already in force"});
+    falls            = u_dut.u_soft_reset_monitor.falls;
+    delay            = u_axil.delay_max;
+    u_axil.delay_max = 0;
+    @(negedge aclk);
+    check_phase("soft reset", phases, where);
+    fork
+      u_axil.write(ADDR_CTRL, 32'h1, 4'hF, resp);
+      begin
+        start = cycle;
+        while ((u_dut.u_soft_reset_monitor.falls == falls) && (cycle - start < FALL_LIMIT)) @(negedge aclk);
+        u_scoreboard.soft_reset_begin(m_axis_tvalid);
+      end
+    join
+    u_axil.delay_max = delay;
+    register_checks++;
+    if (resp !== 2'b00) dzg_tb_pkg::report_error($sformatf("%s: soft reset write answered %0d", where, resp));
+    @(negedge aclk);
+    after = u_dut.u_soft_reset_monitor.fall_edge - bvalid_rise_edge;
+    if (u_dut.u_soft_reset_monitor.falls == falls) begin
+      dzg_tb_pkg::report_error($sformatf("%s: datapath reset did not fall within %0d cycles of the soft reset write",
+                                         where, FALL_LIMIT));
+    end else if ((after < 0) || (after > FALL_AFTER_MAX)) begin
+      dzg_tb_pkg::report_error($sformatf("%s: datapath reset fell at edge %0d, %0d edges from the rise of bvalid at edge %0d",
+                                         where, u_dut.u_soft_reset_monitor.fall_edge, after, bvalid_rise_edge));
+    end
+    in_soft_reset = 1'b1;
+    soft_resets++;
+  endtask
+
+  // With the block idle, one header is offered offset cycles after the CTRL
+  // write (before it when negative), and the soft reset is held for hold
+  // cycles. A header taken at the edge after which bvalid is high was taken
+  // before the write took effect.
+  task automatic soft_reset_header(input int unsigned hold, input int offset, input string where);
+    logic [1:0]  resp;
+    int unsigned delay;
+    int          budget;
+    longint      start;
+    if (in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset already in force"});
+    start = cycle;
+    while (!test_over && (cycle - start < REST_LIMIT) &&
+           ((u_scoreboard.current_job < u_source.packets_started) || u_source.in_packet || s_axis_tvalid ||
+            m_axis_tvalid)) begin
+      @(posedge aclk);
+    end
+    if (u_scoreboard.current_job < u_source.packets_started) begin
+      dzg_tb_pkg::report_error($sformatf("%s: block not idle within %0d cycles", where, REST_LIMIT));
+    end
+    budget                 = int'(u_source.packets_started) + 1;
+    u_source.packet_budget = budget - 1;
+    delay                  = u_axil.delay_max;
+    u_axil.delay_max       = 0;
+    @(negedge aclk);
+    fork
+      begin
+        repeat ((offset > 0) ? offset : 0) @(negedge aclk);
+        u_source.packet_budget = budget;
+      end
+      begin
+        repeat ((offset < 0) ? -offset : 0) @(negedge aclk);
+        u_axil.write(ADDR_CTRL, 32'h1, 4'hF, resp);
+      end
+    join
+    u_axil.delay_max = delay;
+    register_checks++;
+    if (resp !== 2'b00) dzg_tb_pkg::report_error($sformatf("%s: soft reset write answered %0d", where, resp));
+    @(negedge aclk);
+    if (header_edge == bvalid_rise_edge) header_edge_hits++;
+    $display("TB header offset %0d: latest header taken at edge %0d, bvalid rose at edge %0d", offset,
+             header_edge, bvalid_rise_edge);
+    in_soft_reset = 1'b1;
+    soft_resets++;
+    u_scoreboard.soft_reset_begin(m_axis_tvalid);
+    repeat ((hold > HEADER_HOLD_MIN) ? hold : HEADER_HOLD_MIN) @(posedge aclk);
+    soft_reset_end(where);
   endtask
 
   // Hold the output until the input has been refused for the given number of
@@ -1052,11 +1241,19 @@ module tb;
     end
     if (problem != "") finish_test(problem);
 
-    // reset
+    // reset, with the assertions held off until assert_edge edges after the
+    // release when it is given
+    if (assert_edge >= 0) $assertoff(0);
+    u_dut.u_soft_reset_monitor.check_isolation = isolation;
     #1ns;
     aresetn = 1'b0;
-    repeat (RESET_CYCLES) @(posedge aclk);
+    repeat (reset_cycles) @(posedge aclk);
     aresetn <= 1'b1;
+    if (assert_edge >= 0) begin
+      repeat (assert_edge) @(posedge aclk);
+      $asserton(0);
+      $display("TB assertions on from edge %0d after the reset release, cycle %0d", assert_edge, cycle);
+    end
     repeat (4) @(posedge aclk);
 
     // traffic
@@ -1075,6 +1272,18 @@ module tb;
              u_scoreboard.total_output, u_scoreboard.total_aborted, u_scoreboard.total_dropped,
              u_scoreboard.total_lost, hard_resets, soft_resets);
     if (in_soft_reset) finish_test("soft reset still in force at the end");
+    if (header_edge_hits < header_edge_min) begin
+      finish_test($sformatf("%0d headers taken at the edge where bvalid of the soft reset write rose, %0d asked for",
+                            header_edge_hits, header_edge_min));
+    end
+    if (isolation) begin
+      $display("TB isolation: %0d datapath reset falls checked over %0d soft resets",
+               u_dut.u_soft_reset_monitor.falls_checked, soft_resets);
+      if ((soft_resets == 0) || (u_dut.u_soft_reset_monitor.falls_checked != soft_resets)) begin
+        finish_test($sformatf("%0d datapath reset falls checked for %0d soft resets",
+                              u_dut.u_soft_reset_monitor.falls_checked, soft_resets));
+      end
+    end
     if (rate_job >= 0) begin
       if ((rate_first < 0) || (rate_last <= rate_first)) begin
         finish_test($sformatf("input rate of packet %0d not measured", rate_job));

@@ -376,6 +376,43 @@ def soft_reset_traffic(rng):
     return jobs
 
 
+# header offsets of the header edge sweep, in cycles after the CTRL write
+HEADER_OFFSETS = range(-6, 7)
+
+# soft resets of the isolation sweep
+ISOLATION_RESETS = 32
+
+
+def soft_reset_header_edge(rng):
+    """One short job for each header offset of the sweep, then a few more."""
+    tag = Tags(rng)
+    jobs = []
+    for index in range(len(HEADER_OFFSETS) + 4):
+        k = int(rng.choice([40, 64, 128, 256]))
+        jobs.append(make_job(rng, tag(), k, max_iter=int(rng.integers(1, 3)), alg=index % 2,
+                             crc_sel=(CRC_NONE, CRC_A, CRC_B)[index % 3]))
+    return jobs
+
+
+def power_up(rng):
+    tag = Tags(rng)
+    return [make_job(rng, tag(), 40, max_iter=2, crc_sel=CRC_A)]
+
+
+def soft_reset_isolation(rng):
+    """Short jobs back to back, so that both streams are busy at every soft
+    reset of the sweep."""
+    tag = Tags(rng)
+    jobs = []
+    for index in range(120):
+        k = int(rng.choice([40, 64, 128, 256, 512]))
+        fill = int(rng.integers(0, 9)) if index % 5 == 0 else 0
+        jobs.append(make_job(rng, tag(), k, fill=fill, max_iter=int(rng.integers(1, 3)),
+                             alg=index % 2, crc_sel=(CRC_NONE, CRC_A, CRC_B)[index % 3],
+                             stop_mode=(STOP_OFF, STOP_AGREE)[index % 2]))
+    return jobs
+
+
 def regs_access(rng):
     """Two rejected jobs, then one decoded job with a failing CRC, to set
     the error bits and every counter but JOBS_ABORTED."""
@@ -535,6 +572,9 @@ RECIPES = {
     "input_rate": input_rate,
     "accuracy40": accuracy40,
     "gls_mix": gls_mix,
+    "soft_reset_header_edge": soft_reset_header_edge,
+    "power_up": power_up,
+    "soft_reset_isolation": soft_reset_isolation,
 }
 
 NAMES = list(RECIPES)
@@ -643,7 +683,7 @@ def reset_value_checks():
     return lines
 
 
-def regs(name):
+def regs(name, seed=1):
     """Register command lines for recipe name (regs.txt)."""
     if name == "regs_reset":
         return reset_value_checks()
@@ -661,7 +701,7 @@ def regs(name):
     if name == "hard_reset":
         lines += [read("post", "CRC_POLY_A", HARD_RESET_POLY_A),
                   read("post", "CRC_POLY_B", dzg_model.POLY_B)]
-    return lines + events(name) + counter_checks()
+    return lines + events(name, seed) + counter_checks()
 
 
 # =============================================================================
@@ -681,8 +721,12 @@ def regs(name):
 #   E  input limited to data packets from the start (FFFFFFFF no limit)
 #   O  overlapping writes and reads on the register port, checked against
 #      a model of the CRC polynomials and ERR_STATUS
-# The mask of H and S names the phases the block must be in: bit 0 inside
+#   F  soft reset begun with the output flowing, address and data together
+#   X  soft reset of the idle block around one header offered data cycles
+#      after the write (two's complement), held addr cycles, then ended
+# The mask of H, S and F names the phases the block must be in: bit 0 inside
 # an input packet, bit 1 inside an output packet, bit 2 in a half-iteration.
+# Every soft reset ends with the job counters read at rest.
 
 PHASE_INPUT = 0x1
 PHASE_OUTPUT = 0x2
@@ -707,7 +751,33 @@ def soft_reset_at(trigger, phase, hold_cycles=40, checks=()):
     return lines
 
 
-def events(name):
+def header_edge_sweep():
+    lines = [command("pre", "E", 0, 0)]
+    for index, offset in enumerate(HEADER_OFFSETS):
+        lines.append(command("c1", "X", 8 + 4 * (index % 5), offset))
+    return lines + [command("c0", "E", 0, 0xFFFFFFFF)]
+
+
+def isolation_sweep(seed):
+    """Soft resets at random places in the traffic, each held a random time."""
+    import numpy as np
+    rng = np.random.default_rng(seed)
+    lines = []
+    for _ in range(ISOLATION_RESETS):
+        kind = int(rng.integers(0, 3))
+        if kind == 0:
+            trigger = "c%d" % rng.integers(20, 400)
+        elif kind == 1:
+            trigger = "i%d" % rng.integers(1, 80)
+        else:
+            trigger = "o%d" % rng.integers(1, 12)
+        lines += [command(trigger, "F"),
+                  command("c0", "D", int(rng.integers(0, 80))),
+                  command("c0", "S", 0, 0)]
+    return lines
+
+
+def events(name, seed=1):
     """Commands between pre and post."""
     if name == "hard_reset":
         return ([command("h3", "D", 0x28)] +
@@ -733,6 +803,10 @@ def events(name):
                 soft_reset_at("o6", PHASE_OUTPUT, hold_cycles=10))
     if name == "alt_backpressure":
         return [command("c1", "B", 3000)]
+    if name == "soft_reset_header_edge":
+        return header_edge_sweep()
+    if name == "soft_reset_isolation":
+        return isolation_sweep(seed)
     return []
 
 
@@ -813,7 +887,7 @@ def main():
     results = vectors.write_vectors(jobs, args.out, poly_a, poly_b, nw=args.nw)
     with open(os.path.join(args.out, "regs.txt"), "w") as f:
         f.write(REGS_HEADER + "\n")
-        for line in regs(args.recipe):
+        for line in regs(args.recipe, args.seed):
             f.write(line + "\n")
     halves = [r.halves for r in results]
     print("%s: %d jobs, %d rejected, halves %s, written to %s"
