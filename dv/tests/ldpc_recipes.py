@@ -522,6 +522,41 @@ def soft_reset_decode(draw):
     return jobs
 
 
+# header offsets of the header edge sweep, in cycles after the CTRL write
+HEADER_OFFSETS = range(-6, 7)
+
+# job pairs of the status edge test and soft resets of the isolation sweep
+STATUS_EDGE_PAIRS = 80
+ISOLATION_RESETS = 32
+
+
+def soft_reset_header_edge(draw):
+    """Two jobs for each header offset of the sweep, one offered around the
+    write and one at the release, then a few more."""
+    return [small_job(draw, bg=1, z=int(draw.rng.choice([8, 16, 32])), m=int(draw.rng.integers(4, 9)))
+            for _ in range(2 * len(HEADER_OFFSETS) + 4)]
+
+
+def soft_reset_status_edge(draw):
+    """Pairs of a one-beat decoded job and a rejected job right behind it,
+    and a last job to offer at the last release."""
+    legal = dict(bg=1, z=8, m=5, max_iter=2)
+    rejected = [dict(legal, z=17), dict(legal, m=3), dict(legal, f=22 * 8 - 16), dict(legal, max_iter=0),
+                dict(legal, alpha=17), dict(legal, beta=16),
+                dict(bg=2, z=7, f=70 - 16, m=4, max_iter=2, crc_sel=CRC16), dict(legal, reserved=1)]
+    jobs = []
+    for index in range(STATUS_EDGE_PAIRS):
+        jobs.append(job(draw, bg=2, z=2, m=4, max_iter=1, crc_sel=CRC_NONE, stop=0))
+        jobs.append(header_job(draw, **rejected[index % len(rejected)]))
+    return jobs + [small_job(draw)]
+
+
+def soft_reset_isolation(draw):
+    """Short jobs back to back, so that both streams are busy at every soft
+    reset of the sweep."""
+    return [small_job(draw) for _ in range(140)]
+
+
 RECIPES = {
     "bg1_z384_m46": bg1_z384_m46,
     "bg2_z104_m42": bg2_z104_m42,
@@ -550,6 +585,9 @@ RECIPES = {
     "soft_reset_input": soft_reset_input,
     "soft_reset_output": soft_reset_output,
     "soft_reset_decode": soft_reset_decode,
+    "soft_reset_header_edge": soft_reset_header_edge,
+    "soft_reset_status_edge": soft_reset_status_edge,
+    "soft_reset_isolation": soft_reset_isolation,
 }
 
 # =============================================================================
@@ -563,7 +601,8 @@ RECIPES = {
 # from the end of the previous command, iN (input beats, then an input
 # packet with four beats or more to go), oN (output beats, then an output
 # packet with a hard-bit beat sent and three or more to go), dN (cycles in
-# which the job at the head of the output is decoding) and cN (cycles).
+# which the job at the head of the output is decoding) and cN (cycles), and
+# fN, the first output beat of job N on the bus.
 #
 # Operations:
 #   W  write data with wstrb mask, expect response resp
@@ -578,6 +617,11 @@ RECIPES = {
 #   E  offer only the first data input packets (FFFFFFFF no limit)
 #   O  overlapping writes and reads on the register port, checked against
 #      a model of CTRL and ERR_STATUS
+#   F  soft reset begun addr cycles after the trigger with the output
+#      flowing, address and data together
+#   X  soft reset of the idle block around one header offered data cycles
+#      after the write (two's complement), held addr cycles, then ended
+# Every soft reset ends with the job counters read at rest.
 # Data may name a value the testbench tallies: @zmax, @jobs_in, @jobs_out,
 # @jobs_err, @jobs_aborted, @iterations, @not_converged, @crc_fails and
 # @err_status.
@@ -680,10 +724,54 @@ def regs_access_commands():
     return lines
 
 
+def header_edge_commands():
+    lines = [command("pre", "E", data=0)]
+    for index, offset in enumerate(HEADER_OFFSETS):
+        lines.append(command("c1", "X", 8 + 4 * (index % 5), offset, mask=0))
+    return lines + [command("c0", "E", data=0xFFFFFFFF)]
+
+
+def status_edge_commands():
+    """A soft reset written 0 to 7 cycles after the first beat of each pair's
+    decoded job is on the bus, the next pair let in before the release."""
+    lines = [command("pre", "E", data=2)]
+    for pair in range(STATUS_EDGE_PAIRS):
+        lines += [command("f%d" % (2 * pair), "F", pair % 8, mask=0),
+                  command("c0", "D", 4 + 3 * (pair % 7), mask=0),
+                  command("c0", "E", data=2 * pair + 4),
+                  command("c0", "S", data=0, mask=0)]
+    return lines + [command("c0", "E", data=0xFFFFFFFF)]
+
+
+def isolation_commands(seed):
+    """Soft resets at random places in the traffic, each held a random time."""
+    rng = np.random.default_rng(seed)
+    lines = []
+    for _ in range(ISOLATION_RESETS):
+        kind = int(rng.integers(0, 3))
+        if kind == 0:
+            trigger = "c%d" % rng.integers(20, 400)
+        elif kind == 1:
+            trigger = "i%d" % rng.integers(1, 60)
+        else:
+            trigger = "o%d" % rng.integers(1, 8)
+        lines += [command(trigger, "F", mask=0),
+                  command("c0", "D", int(rng.integers(0, 80)), mask=0),
+                  command("c0", "S", data=0, mask=0)]
+    return lines
+
+
 COMMANDS = {
     "alt_stall": lambda: [command("c1", "B", 3000)],
     "axil_overlap": lambda: [command("post", "O", mask=0)],
     "regs_access": regs_access_commands,
+    "soft_reset_header_edge": header_edge_commands,
+    "soft_reset_status_edge": status_edge_commands,
+}
+
+# command lists drawn from the test seed
+SEEDED_COMMANDS = {
+    "soft_reset_isolation": isolation_commands,
 }
 
 COMMANDS_HEADER = "# trigger op addr data mask resp"
@@ -707,7 +795,11 @@ def main():
     ldpc_vectors.write_vectors(jobs, args.out)
     with open(os.path.join(args.out, "commands.txt"), "w") as handle:
         handle.write(COMMANDS_HEADER + "\n")
-        for line in COMMANDS.get(args.recipe, lambda: [])():
+        if args.recipe in SEEDED_COMMANDS:
+            lines = SEEDED_COMMANDS[args.recipe](args.seed)
+        else:
+            lines = COMMANDS.get(args.recipe, lambda: [])()
+        for line in lines:
             handle.write(line + "\n")
 
     results = [j.result for j in jobs]

@@ -57,6 +57,7 @@ module dzg_ldpc_scoreboard (
   int unsigned status_beats;
   int unsigned rejected_jobs;
   int unsigned aborted_jobs;
+  int unsigned aborted_beats;
   int unsigned iteration_sum;
   int unsigned not_converged;
   int unsigned crc_fail_jobs;
@@ -181,6 +182,7 @@ module dzg_ldpc_scoreboard (
     status_beats++;
     if (aborted) begin
       aborted_jobs++;
+      aborted_beats++;
       err_bits[ERR_ABORTED] = 1'b1;
       return;
     end
@@ -195,6 +197,7 @@ module dzg_ldpc_scoreboard (
     status_beats  = 0;
     rejected_jobs = 0;
     aborted_jobs  = 0;
+    aborted_beats = 0;
     iteration_sum = 0;
     not_converged = 0;
     crc_fail_jobs = 0;

@@ -220,6 +220,22 @@ module tb;
     .rresp   (s_axil_rresp)
   );
 
+  // rst_n is the output of the datapath reset synchronizer, which the
+  // netlist does not keep by name
+`ifndef DZG_LDPC_GLS
+  bind dzg_ldpc dzg_soft_reset_monitor u_soft_reset_monitor (
+    .aclk          (aclk),
+    .aresetn       (aresetn),
+    .rst_n         (rst_n),
+    .s_axis_tready (s_axis_tready),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tuser  (m_axis_tuser)
+  );
+`endif
+
   // ===========================================================================
   // Test settings
   // ===========================================================================
@@ -239,6 +255,9 @@ module tb;
   int unsigned load_group      = 0;
   int unsigned soft_hold       = 40;
   int unsigned hard_low        = 6;
+  bit          isolation       = 1'b0;
+  int unsigned header_edge_min = 0;
+  int unsigned status_edge_min = 0;
 
   int unsigned register_checks = 0;
   int unsigned input_jobs      = 0;
@@ -278,6 +297,9 @@ module tb;
     void'($value$plusargs("RESET=%s", reset_plan));
     void'($value$plusargs("SOFT_HOLD=%d", soft_hold));
     void'($value$plusargs("RESET_LOW=%d", hard_low));
+    void'($value$plusargs("HEADER_EDGE_MIN=%d", header_edge_min));
+    void'($value$plusargs("STATUS_EDGE_MIN=%d", status_edge_min));
+    isolation     = $test$plusargs("ISOLATION");
     regs_required = $test$plusargs("REGS");
     if (gap_percent > 99) gap_percent = 99;
     if (ready_percent < 1) ready_percent = 1;
@@ -601,6 +623,8 @@ module tb;
         if (value[0]) soft_reset_begin(command.mask, command.where);
         else soft_reset_end(command.where);
       end
+      "F":     soft_reset_flowing(int'(command.addr), command.mask, command.where);
+      "X":     soft_reset_header(int'(command.addr), int'(value), command.where);
       "B":     output_stall_until_backpressure(int'(command.addr), command.where);
       "E":     u_source.packet_budget = int'(value);
       "O":     axil_overlap(command.where);
@@ -614,12 +638,13 @@ module tb;
     end
   endtask
 
-  // Event counts of the triggers: s counts status beats from the start, the
-  // others count from the end of the previous command. After its count, an i
-  // trigger also waits for an input packet with four beats or more to go,
-  // an o trigger for an output packet with a hard-bit beat sent and three
-  // or more to go, and a d trigger counts cycles only while a job is being
-  // decoded.
+  // Event counts of the triggers: s counts status beats from the start, f
+  // names the job whose first output beat is awaited, and the others count
+  // from the end of the previous command. After its count, an i trigger also
+  // waits for an input packet with four beats or more to go, an o trigger
+  // for an output packet with a hard-bit beat sent and three or more to go,
+  // an f trigger for the first beat of its job on the bus, and a d trigger
+  // counts cycles only while a job is being decoded.
   function automatic longint event_count(input byte kind);
     case (kind)
       "s":     return longint'(u_scoreboard.job_index);
@@ -627,6 +652,7 @@ module tb;
       "o":     return longint'(u_scoreboard.received);
       "c":     return cycle;
       "d":     return decode_cycles;
+      "f":     return longint'(u_scoreboard.current_job);
       default: return -1;
     endcase
   endfunction
@@ -640,6 +666,7 @@ module tb;
     if (kind == "i") return u_source.in_packet && (u_source.beats_to_last() >= 4);
     if (kind == "o") return (u_scoreboard.beat_in_job != 0) && (u_scoreboard.beats_left() >= 3);
     if (kind == "d") return u_scoreboard.decoding(m_axis_tvalid);
+    if (kind == "f") return m_axis_tvalid && (u_scoreboard.beat_in_job == 0);
     return 1'b1;
   endfunction
 
@@ -655,7 +682,7 @@ module tb;
         dzg_tb_pkg::report_error({commands[i].where, ": unknown trigger ", commands[i].trigger});
         continue;
       end
-      base = (kind == "s") ? 0 : event_count(kind);
+      base = ((kind == "s") || (kind == "f")) ? 0 : event_count(kind);
       // a d trigger at zero still waits for a job in decoding
       if ((kind == "d") && (amount == 0)) amount = 1;
       while (!test_over && !trigger_ready(kind, base, amount)) @(posedge aclk);
@@ -958,8 +985,11 @@ module tb;
     logic [1:0]  bresp;
     logic [1:0]  resp;
     if (!in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset not in force"});
+    output_at_rest(where);
     @(negedge aclk);
     u_scoreboard.soft_reset_end(u_source.packets_accepted);
+    check_job_counts(where);
+    @(negedge aclk);
     force_ports("soft reset", where);
     @(posedge aclk);
     in_soft_reset = 1'b0;
@@ -992,6 +1022,190 @@ module tb;
     register_checks++;
     if (resp !== RESP_OKAY) dzg_tb_pkg::report_error($sformatf("%s: soft reset release answered %0d", where, resp));
     check_first_answers(bresp, rdata, rresp, "soft reset", where);
+  endtask
+
+  // ===========================================================================
+  // Soft resets under flowing output and around a header
+  // ===========================================================================
+
+  localparam longint REST_LIMIT      = 5000;
+  localparam longint FALL_LIMIT      = 64;
+  localparam longint FALL_AFTER_MAX  = 3;
+  localparam int     HEADER_HOLD_MIN = 4;
+
+  longint      bvalid_rise_edge;
+  longint      header_edge;
+  bit          bvalid_seen;
+  bit          status_taken[64];
+  bit          status_shown[64];
+  int unsigned header_edge_hits;
+  int unsigned status_edge_hits;
+
+  initial begin
+    bvalid_rise_edge = -1;
+    header_edge      = -1;
+  end
+
+  // Edge after which bvalid is high, the edge of the latest header, and per
+  // edge whether a status beat was taken at it or valid after it.
+  always @(posedge aclk) begin
+    if (s_axil_bvalid && !bvalid_seen) bvalid_rise_edge <= cycle - 1;
+    bvalid_seen <= s_axil_bvalid;
+    if (aresetn && s_axis_tvalid && s_axis_tready && !u_source.in_packet) header_edge <= cycle;
+    status_taken[6'(cycle)]     <= aresetn && m_axis_tvalid && m_axis_tready && m_axis_tlast;
+    status_shown[6'(cycle - 1)] <= aresetn && m_axis_tvalid && m_axis_tlast;
+  end
+
+  // Wait until the packet on the output is closed and the bus is empty, so
+  // that every job taken is either sent or dropped.
+  task automatic output_at_rest(input string where);
+    int unsigned quiet;
+    longint      start;
+    quiet = 0;
+    start = cycle;
+    while ((quiet < 4) && (cycle - start < REST_LIMIT) && !test_over) begin
+      @(posedge aclk);
+      quiet = (m_axis_tvalid || (u_scoreboard.beat_in_job != 0)) ? 0 : quiet + 1;
+    end
+    if (quiet < 4) begin
+      dzg_tb_pkg::report_error($sformatf("%s: output not at rest within %0d cycles of the soft reset, beat %0d of job %0d",
+                                         where, REST_LIMIT, u_scoreboard.beat_in_job, u_scoreboard.current_job));
+    end
+  endtask
+
+  // With the block at rest in soft reset: every header taken is in JOBS_IN,
+  // every job without a status beat of its own in JOBS_ABORTED, and a job
+  // closed by an aborted status beat is in both JOBS_OUT and JOBS_ABORTED.
+  task automatic check_job_counts(input string where);
+    logic [31:0] jobs_in;
+    logic [31:0] jobs_out;
+    logic [31:0] jobs_aborted;
+    logic [1:0]  resp;
+    u_axil.read(REG_JOBS_IN, jobs_in, resp);
+    u_axil.read(REG_JOBS_OUT, jobs_out, resp);
+    u_axil.read(REG_JOBS_ABORTED, jobs_aborted, resp);
+    register_checks += 4;
+    $display("TB job counts at cycle %0d: JOBS_IN %0d, JOBS_OUT %0d, JOBS_ABORTED %0d; expected %0d, %0d, %0d with %0d aborted status beats",
+             cycle, jobs_in, jobs_out, jobs_aborted, u_source.headers - jobs_in_base, u_scoreboard.status_beats,
+             u_scoreboard.aborted_jobs, u_scoreboard.aborted_beats);
+    if ((jobs_in !== 32'(u_source.headers - jobs_in_base)) || (jobs_out !== 32'(u_scoreboard.status_beats)) ||
+        (jobs_aborted !== 32'(u_scoreboard.aborted_jobs))) begin
+      dzg_tb_pkg::report_error($sformatf("%s: JOBS_IN %0d, JOBS_OUT %0d, JOBS_ABORTED %0d at rest in soft reset, expected %0d, %0d, %0d",
+                                         where, jobs_in, jobs_out, jobs_aborted, u_source.headers - jobs_in_base,
+                                         u_scoreboard.status_beats, u_scoreboard.aborted_jobs));
+    end
+    if (jobs_out + jobs_aborted !== jobs_in + 32'(u_scoreboard.aborted_beats)) begin
+      dzg_tb_pkg::report_error($sformatf("%s: JOBS_OUT %0d + JOBS_ABORTED %0d is not JOBS_IN %0d + %0d aborted status beats",
+                                         where, jobs_out, jobs_aborted, jobs_in, u_scoreboard.aborted_beats));
+    end
+  endtask
+
+  // The write goes out wait cycles after the trigger, with address and data
+  // together, and the output keeps its ready pattern. The scoreboard takes
+  // the beat on the bus in the cycle after the datapath reset falls, which
+  // must be within FALL_AFTER_MAX cycles of the rise of bvalid.
+  task automatic soft_reset_flowing(input int unsigned wait_cycles, input logic [31:0] phases, input string where);
+    logic [1:0]  resp;
+    int unsigned falls;
+    int unsigned delay;
+    longint      start;
+    longint      after;
+    longint      commit;
+    if (in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset already in force"});
+`ifndef DZG_LDPC_GLS
+    falls            = u_dut.u_soft_reset_monitor.falls;
+    delay            = u_axil.delay_max;
+    u_axil.delay_max = 0;
+    check_phase("soft reset", phases, where);
+    repeat (wait_cycles) @(posedge aclk);
+    fork
+      u_axil.write(REG_CTRL, 32'h1, 4'hF, resp);
+      begin
+        start = cycle;
+        while ((u_dut.u_soft_reset_monitor.falls == falls) && (cycle - start < FALL_LIMIT)) @(negedge aclk);
+        u_scoreboard.soft_reset_begin(m_axis_tvalid);
+      end
+    join
+    u_axil.delay_max = delay;
+    register_checks++;
+    if (resp !== RESP_OKAY) dzg_tb_pkg::report_error($sformatf("%s: soft reset write answered %0d", where, resp));
+    @(negedge aclk);
+    commit = bvalid_rise_edge;
+    after  = u_dut.u_soft_reset_monitor.fall_edge - commit;
+    if (u_dut.u_soft_reset_monitor.falls == falls) begin
+      dzg_tb_pkg::report_error($sformatf("%s: datapath reset did not fall within %0d cycles of the soft reset write",
+                                         where, FALL_LIMIT));
+    end else if ((after < 0) || (after > FALL_AFTER_MAX)) begin
+      dzg_tb_pkg::report_error($sformatf("%s: datapath reset fell at edge %0d, %0d edges from the rise of bvalid at edge %0d",
+                                         where, u_dut.u_soft_reset_monitor.fall_edge, after, commit));
+    end
+
+    // a status beat taken at the edge after which bvalid is high, and another
+    // one loaded at that edge
+    if (status_taken[6'(commit)] && status_shown[6'(commit)]) begin
+      status_edge_hits++;
+      $display("TB soft reset at cycle %0d: status beat taken and the next one loaded at edge %0d, where bvalid rose",
+               cycle, commit);
+    end
+`else
+    dzg_tb_pkg::report_error({where, ": no datapath reset net in the netlist for a flowing soft reset"});
+`endif
+    soft_resets++;
+    in_soft_reset = 1'b1;
+    check_read(REG_STATUS, 32'(1 << STATUS_IN_RESET), 32'(1 << STATUS_IN_RESET), RESP_OKAY, 1'b0, where);
+    check_read(REG_CTRL, 32'h1, '1, RESP_OKAY, 1'b0, where);
+  endtask
+
+  // With the block idle, one header is offered offset cycles after the CTRL
+  // write (before it when negative), and the soft reset is held for hold
+  // cycles. A header taken at the edge after which bvalid is high was taken
+  // before the write took effect. The next job is let in before the release,
+  // so that the input is offered in its first cycle.
+  task automatic soft_reset_header(input int unsigned hold, input int offset, input string where);
+    logic [1:0]  resp;
+    int unsigned delay;
+    int          budget;
+    longint      start;
+    if (in_soft_reset) dzg_tb_pkg::report_error({where, ": soft reset already in force"});
+    start = cycle;
+    while (!test_over && (cycle - start < REST_LIMIT) &&
+           ((u_scoreboard.current_job < u_source.packets_started) || u_source.in_packet || s_axis_tvalid ||
+            m_axis_tvalid)) begin
+      @(posedge aclk);
+    end
+    if (u_scoreboard.current_job < u_source.packets_started) begin
+      dzg_tb_pkg::report_error($sformatf("%s: block not idle within %0d cycles", where, REST_LIMIT));
+    end
+    budget                 = int'(u_source.packets_started) + 1;
+    u_source.packet_budget = budget - 1;
+    delay                  = u_axil.delay_max;
+    u_axil.delay_max       = 0;
+    @(negedge aclk);
+    fork
+      begin
+        repeat ((offset > 0) ? offset : 0) @(negedge aclk);
+        u_source.packet_budget = budget;
+      end
+      begin
+        repeat ((offset < 0) ? -offset : 0) @(negedge aclk);
+        u_axil.write(REG_CTRL, 32'h1, 4'hF, resp);
+      end
+    join
+    u_axil.delay_max = delay;
+    register_checks++;
+    if (resp !== RESP_OKAY) dzg_tb_pkg::report_error($sformatf("%s: soft reset write answered %0d", where, resp));
+    @(negedge aclk);
+    if (header_edge == bvalid_rise_edge) header_edge_hits++;
+    $display("TB header offset %0d: latest header taken at edge %0d, bvalid rose at edge %0d", offset,
+             header_edge, bvalid_rise_edge);
+    soft_resets++;
+    u_scoreboard.soft_reset_begin(m_axis_tvalid);
+    in_soft_reset = 1'b1;
+    check_read(REG_STATUS, 32'(1 << STATUS_IN_RESET), 32'(1 << STATUS_IN_RESET), RESP_OKAY, 1'b0, where);
+    check_read(REG_CTRL, 32'h1, '1, RESP_OKAY, 1'b0, where);
+    repeat ((hold > HEADER_HOLD_MIN) ? hold : HEADER_HOLD_MIN) @(posedge aclk);
+    if (!u_source.in_packet && !s_axis_tvalid) u_source.packet_budget = budget + 1;
+    soft_reset_end(where);
   endtask
 
   // Hold the output until the input has been refused for the given number of
@@ -1355,6 +1569,9 @@ module tb;
     if (problem == "") problem = load_reset_plan();
     if ((problem == "") && (rate_min != 0) && (gap_percent != 0)) problem = "+RATE_MIN needs +GAP=0";
     if (problem != "") finish_test(problem);
+`ifndef DZG_LDPC_GLS
+    u_dut.u_soft_reset_monitor.check_isolation = isolation;
+`endif
 
     // reset
     #1ns;
@@ -1385,6 +1602,26 @@ module tb;
              u_scoreboard.total_output, u_scoreboard.total_aborted, u_scoreboard.total_dropped,
              u_scoreboard.total_lost, hard_resets, soft_resets);
     if (in_soft_reset) finish_test("soft reset still in force at the end");
+    if (header_edge_hits < header_edge_min) begin
+      finish_test($sformatf("%0d headers taken at the edge where bvalid of the soft reset write rose, %0d asked for",
+                            header_edge_hits, header_edge_min));
+    end
+    if (status_edge_hits < status_edge_min) begin
+      finish_test($sformatf("%0d soft resets with a status beat taken and the next loaded where bvalid rose, %0d asked for",
+                            status_edge_hits, status_edge_min));
+    end
+`ifndef DZG_LDPC_GLS
+    if (isolation) begin
+      $display("TB isolation: %0d datapath reset falls checked over %0d soft resets",
+               u_dut.u_soft_reset_monitor.falls_checked, soft_resets);
+      if ((soft_resets == 0) || (u_dut.u_soft_reset_monitor.falls_checked != soft_resets)) begin
+        finish_test($sformatf("%0d datapath reset falls checked for %0d soft resets",
+                              u_dut.u_soft_reset_monitor.falls_checked, soft_resets));
+      end
+    end
+`else
+    if (isolation) finish_test("no datapath reset net in the netlist for the isolation checks");
+`endif
 `ifndef DZG_LDPC_GLS
     $display("INFLIGHT edges peak %0d of %0d, held %0d cycles; layers held %0d cycles, closest approach %s",
              edges_peak, dzg_ldpc_pkg::EDGES_INFLIGHT, edge_holds, layer_holds,
