@@ -914,6 +914,77 @@ COMMANDS.update({
 
 
 # =============================================================================
+# Power-up and soft resets under traffic
+# =============================================================================
+
+# These recipes also use the operations M (addr pairs of a decoded and a
+# rejected job, offered a pair at a time, each cut by a soft reset written a
+# swept number of cycles after the decoded job's first output beat) and I
+# (addr soft resets at swept times under full traffic, checked at every fall
+# of the datapath reset).
+
+HANDOVER_PAIRS = 64
+ISOLATION_RESETS = 24
+ISOLATION_JOBS = 120
+
+# header errors 1 to 4 on a header-only job
+REJECTED_HEADERS = ((11, 64, 8, 0), (20, 30, 8, 0), (12, 32, 3, 0), (12, 32, 1, 1))
+
+
+def power_up(draw):
+    """One short job after the power-up reset."""
+    return [small_job(draw, snr=None)]
+
+
+def soft_status_handover(draw):
+    """A short decoded job, then a job rejected on its header, in pairs."""
+    jobs = []
+    for pair in range(HANDOVER_PAIRS):
+        a, e, lst, reserved = REJECTED_HEADERS[pair % len(REJECTED_HEADERS)]
+        jobs.append(small_job(draw))
+        jobs.append(polar_vectors.header_only_job(draw.tag(), a, e, lst, reserved, l_max=draw.l_max))
+    if any(j.result.err not in (1, 2, 3, 4) for j in jobs[1::2]):
+        raise SystemExit("soft_status_handover made a rejected job without a header error")
+    return jobs
+
+
+def soft_status_handover_commands():
+    return [command("pre", "E", data=2), command("c1", "M", HANDOVER_PAIRS)]
+
+
+def soft_isolation(draw):
+    """Short jobs of one to four payload beats and some rejected ones, more
+    than the sweep drops, so that both streams stay busy to the end."""
+    jobs = []
+    while len(jobs) < ISOLATION_JOBS:
+        roll = draw.rng.random()
+        if roll < 0.1:
+            jobs += header_errors(draw, 1)
+        elif roll < 0.3:
+            a = int(draw.rng.integers(65, 201))
+            jobs.append(job(draw, a, a + int(draw.rng.integers(20, 100))))
+        else:
+            jobs.append(small_job(draw))
+    return jobs
+
+
+def soft_isolation_commands():
+    return [command("c1", "I", ISOLATION_RESETS)]
+
+
+RECIPES.update({
+    "power_up": power_up,
+    "soft_status_handover": soft_status_handover,
+    "soft_isolation": soft_isolation,
+})
+
+COMMANDS.update({
+    "soft_status_handover": soft_status_handover_commands,
+    "soft_isolation": soft_isolation_commands,
+})
+
+
+# =============================================================================
 # Command line
 # =============================================================================
 

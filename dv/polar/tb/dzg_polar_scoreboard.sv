@@ -57,6 +57,7 @@ module dzg_polar_scoreboard (
   int unsigned status_beats;
   int unsigned rejected_jobs;
   int unsigned aborted_jobs;
+  int unsigned aborted_beats;
   int unsigned crc_fail_jobs;
   logic [31:0] err_bits;
 
@@ -195,6 +196,7 @@ module dzg_polar_scoreboard (
     status_beats++;
     if (aborted) begin
       aborted_jobs++;
+      aborted_beats++;
       err_bits[ERR_ABORTED] = 1'b1;
       return;
     end
@@ -207,6 +209,7 @@ module dzg_polar_scoreboard (
     status_beats  = 0;
     rejected_jobs = 0;
     aborted_jobs  = 0;
+    aborted_beats = 0;
     crc_fail_jobs = 0;
   endfunction
 
@@ -255,9 +258,23 @@ module dzg_polar_scoreboard (
     abort_open = 1'b1;
   endfunction
 
+  // A soft reset written under full traffic. Until it takes effect, jobs
+  // may still finish and the next ones start, so until the release the
+  // expected stream goes on across jobs and an open packet may be closed by
+  // its aborted status beat. The testbench checks on its own that no beat
+  // but the held one and that close follows the reset. A job with no beat
+  // sent by the release is dropped.
+  bit window_open;
+
+  function automatic void soft_reset_window();
+    first_drop  = current_job;
+    window_open = 1'b1;
+  endfunction
+
   // Called at the end of the soft reset with the headers accepted so far:
   // every job from first_drop on is dropped without output.
   function automatic void soft_reset_end(input int unsigned accepted);
+    window_open = 1'b0;
     for (int unsigned job = first_drop; (job < accepted) && (job < job_count); job++) begin
       if (job_fate[job] == FATE_PENDING) begin
         job_fate[job] = FATE_DROPPED;
@@ -292,6 +309,11 @@ module dzg_polar_scoreboard (
         abort_at = beat_in_job;
       end
       if (last) abort_open = 1'b0;
+    end
+    if (window_open && (beat_in_job != 0) &&
+        ({last, user, data} === {1'b1, 1'b1, aborted_beat(current_job).data})) begin
+      want     = aborted_beat(current_job);
+      abort_at = beat_in_job;
     end
     if ((data !== want.data) || (user !== want.user) || (last !== want.last)) begin
       mismatches++;

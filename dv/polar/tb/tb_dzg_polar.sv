@@ -243,6 +243,8 @@ module tb;
   int unsigned soft_hold       = 40;
   int unsigned hard_low        = 6;
   int unsigned release_delay   = 0;
+  int unsigned start_low       = RESET_CYCLES;
+  int unsigned assert_from     = 0;
 
   int unsigned register_checks = 0;
   int unsigned input_jobs      = 0;
@@ -289,6 +291,8 @@ module tb;
     void'($value$plusargs("SOFT_HOLD=%d", soft_hold));
     void'($value$plusargs("RESET_LOW=%d", hard_low));
     void'($value$plusargs("RELEASE_DELAY=%d", release_delay));
+    void'($value$plusargs("START_LOW=%d", start_low));
+    void'($value$plusargs("ASSERT_FROM=%d", assert_from));
     regs_required = $test$plusargs("REGS");
     if (gap_percent > 99) gap_percent = 99;
     if (ready_percent < 1) ready_percent = 1;
@@ -630,6 +634,8 @@ module tb;
       "O":     axil_overlap(command.where);
       "K":     u_sink.hold = value[0];
       "Q":     check_jobs_inside(int'(command.addr), command.where);
+      "M":     status_handover_sweep(int'(command.addr), command.where);
+      "I":     isolation_sweep(int'(command.addr), command.where);
       default: dzg_tb_pkg::report_error({command.where, ": unknown operation ", command.op});
     endcase
   endtask
@@ -1224,6 +1230,298 @@ module tb;
   endtask
 
   // ===========================================================================
+  // Soft resets swept against traffic
+  // ===========================================================================
+
+  // Port values at each falling edge, so that the rising edge in between can
+  // be judged from the values on either side of it.
+  typedef struct packed {
+    logic        aresetn;
+    logic        rst_n;
+    logic        s_ready;
+    logic        m_valid;
+    logic        m_ready;
+    logic        m_last;
+    logic        m_user;
+    logic [63:0] m_data;
+    logic        bvalid;
+  } ports_t;
+
+  localparam int DRAIN_QUIET      = 4;
+  localparam int HANDOVER_OFFSETS = 8;
+  localparam int HANDOVER_HOLD    = 12;
+  localparam int ISOLATION_LEAD   = 8;
+  localparam int LEAD_STEP        = 37;
+  localparam int LEAD_SPAN        = 160;
+  localparam int BEAT_OFFSETS     = 6;
+  localparam int HOLD_STEP        = 7;
+  localparam int HOLD_SPAN        = 24;
+
+  ports_t      seen;
+  bit          commit_watch;
+  bit          commit_seen;
+  bit          commit_handover;
+  longint      commit_cycle;
+  logic [15:0] handover_from;
+  logic [15:0] handover_to;
+  bit          isolation_on;
+  int unsigned datapath_falls;
+  int unsigned ready_at_fall;
+  int unsigned loads_at_fall;
+  bit          quiet_arm;
+  bit          quiet_on;
+  bit          quiet_held;
+  bit          quiet_closed;
+  ports_t      quiet_beat;
+
+  function automatic ports_t sample_ports();
+    ports_t now;
+    now.aresetn = aresetn;
+    now.rst_n   = u_dut.rst_n;
+    now.s_ready = s_axis_tready;
+    now.m_valid = m_axis_tvalid;
+    now.m_ready = m_axis_tready;
+    now.m_last  = m_axis_tlast;
+    now.m_user  = m_axis_tuser;
+    now.m_data  = m_axis_tdata;
+    now.bvalid  = s_axil_bvalid;
+    return now;
+  endfunction
+
+  function automatic bit same_beat(input ports_t first, input ports_t second);
+    return {first.m_last, first.m_user, first.m_data} === {second.m_last, second.m_user, second.m_data};
+  endfunction
+
+  function automatic bit aborted_close(input ports_t beat);
+    status_t word;
+    word = status_t'(beat.m_data);
+    return (beat.m_last === 1'b1) && (beat.m_user === 1'b1) && (word.aborted === 1'b1) &&
+           (word.err === 4'(ERR_ABORTED));
+  endfunction
+
+  always @(negedge aclk) begin
+    ports_t now;
+    now = sample_ports();
+    if ((seen.aresetn === 1'b1) && (now.aresetn === 1'b1)) begin
+
+      // commit edge of a soft-reset write
+      if (commit_watch && (seen.bvalid === 1'b0) && (now.bvalid === 1'b1)) begin
+        commit_watch    = 1'b0;
+        commit_seen     = 1'b1;
+        commit_cycle    = cycle;
+        commit_handover = (seen.m_valid && seen.m_ready && seen.m_last && (seen.m_data[15:0] == handover_from) &&
+                           now.m_valid && now.m_last && (now.m_data[15:0] == handover_to)) === 1'b1;
+      end
+
+      // edge at which the datapath reset falls
+      if (isolation_on && (seen.rst_n === 1'b1) && (now.rst_n === 1'b0)) begin
+        datapath_falls++;
+        if (seen.s_ready !== 1'b0) begin
+          ready_at_fall++;
+          dzg_tb_pkg::report_error($sformatf("datapath reset fell at cycle %0d with s_axis_tready high in the cycle before",
+                                             cycle));
+        end
+        if ((now.m_valid !== 1'b0) && !(seen.m_valid && !seen.m_ready && same_beat(seen, now))) begin
+          loads_at_fall++;
+          dzg_tb_pkg::report_error($sformatf("datapath reset fell at cycle %0d as beat %016h entered the output, valid before %0b ready %0b data %016h",
+                                             cycle, now.m_data, seen.m_valid, seen.m_ready, seen.m_data));
+        end
+      end
+
+      // Once the reset is in force only the beat it found valid and one
+      // aborted close may leave. The beat is taken here rather than in the
+      // task, which may wake before or after this block at the same edge.
+      if (quiet_arm) begin
+        quiet_arm    = 1'b0;
+        quiet_on     = 1'b1;
+        quiet_beat   = now;
+        quiet_held   = now.m_valid;
+        quiet_closed = 1'b0;
+      end
+      if (quiet_on && (now.m_valid === 1'b1) && (now.m_ready === 1'b1)) begin
+        if (quiet_held) begin
+          if (!same_beat(now, quiet_beat)) begin
+            dzg_tb_pkg::report_error($sformatf("beat %016h taken at cycle %0d in soft reset in place of the held beat %016h",
+                                               now.m_data, cycle, quiet_beat.m_data));
+          end
+          quiet_held = 1'b0;
+        end else if (!quiet_closed && aborted_close(now)) begin
+          quiet_closed = 1'b1;
+        end else begin
+          dzg_tb_pkg::report_error($sformatf("beat %016h user %0b last %0b taken at cycle %0d in soft reset after the held beat",
+                                             now.m_data, now.m_user, now.m_last, cycle));
+        end
+      end
+    end
+    seen = now;
+  end
+
+  // AW and W go together and the response is taken at once. Four cycles
+  // after the response the reset is in force, as soft_reset_begin also takes
+  // it, and the beat valid then is the only one that may stay.
+  task automatic soft_reset_write(input string where);
+    logic [1:0]  resp;
+    int unsigned delay_before;
+    u_scoreboard.soft_reset_window();
+    delay_before     = u_axil.delay_max;
+    u_axil.delay_max = 0;
+    commit_seen      = 1'b0;
+    commit_handover  = 1'b0;
+    commit_watch     = 1'b1;
+    u_axil.write(REG_CTRL, 32'h1, 4'hF, resp);
+    u_axil.delay_max = delay_before;
+    commit_watch     = 1'b0;
+    soft_resets++;
+    register_checks++;
+    if (resp !== RESP_OKAY) dzg_tb_pkg::report_error($sformatf("%s: soft reset write answered %0d", where, resp));
+    if (!commit_seen) dzg_tb_pkg::report_error({where, ": no rise of s_axil_bvalid seen for the soft reset write"});
+    repeat (4) @(negedge aclk);
+    quiet_arm     = 1'b1;
+    in_soft_reset = 1'b1;
+  endtask
+
+  // Take every beat until the output has been idle a few cycles, with no
+  // packet left open.
+  task automatic drain_output(input string where);
+    int unsigned quiet;
+    longint      start;
+    u_sink.ready_percent = 100;
+    quiet = 0;
+    start = cycle;
+    while ((quiet < DRAIN_QUIET) && (cycle - start < STALL_LIMIT) && !test_over) begin
+      @(negedge aclk);
+      quiet = m_axis_tvalid ? 0 : quiet + 1;
+    end
+    if (quiet < DRAIN_QUIET) dzg_tb_pkg::report_error({where, ": output still valid in soft reset"});
+    if (u_scoreboard.beat_in_job != 0) begin
+      dzg_tb_pkg::report_error($sformatf("%s: packet of job %0d left open in soft reset after %0d beats", where,
+                                         u_scoreboard.current_job, u_scoreboard.beat_in_job));
+    end
+  endtask
+
+  // With the block at rest every header is counted in JOBS_IN, every status
+  // beat sent in JOBS_OUT, and every job whose own status beat was not sent
+  // once in JOBS_ABORTED.
+  task automatic check_job_balance(input string where);
+    int unsigned jobs_in;
+    int unsigned sent;
+    int unsigned own_status;
+    jobs_in    = u_source.headers - jobs_in_base;
+    sent       = u_scoreboard.status_beats;
+    own_status = sent - u_scoreboard.aborted_beats;
+    $display("TB %s at cycle %0d: %0d headers taken, %0d status beats sent, %0d of them aborted closes", where, cycle,
+             jobs_in, sent, u_scoreboard.aborted_beats);
+    check_read(REG_JOBS_IN, 32'(jobs_in), '1, RESP_OKAY, 1'b0, {where, ", JOBS_IN"});
+    check_read(REG_JOBS_OUT, 32'(sent), '1, RESP_OKAY, 1'b0, {where, ", JOBS_OUT"});
+    check_read(REG_JOBS_ABORTED, 32'(jobs_in - own_status), '1, RESP_OKAY, 1'b0, {where, ", JOBS_ABORTED"});
+  endtask
+
+  // Pairs of a decoded job and a rejected job, offered one pair at a time.
+  // The soft reset is written a swept number of cycles after the decoded
+  // job's first beat is presented, so that at some commit edge its status
+  // beat is taken as the rejected job's status beat is loaded. The counters
+  // are cleared after each pair, so that each pair is judged alone.
+  task automatic status_handover_sweep(input int unsigned pairs, input string where);
+    int unsigned hits;
+    hits = 0;
+    if (input_jobs != 2 * pairs) begin
+      dzg_tb_pkg::report_error($sformatf("%s: %0d jobs for %0d pairs", where, input_jobs, pairs));
+      return;
+    end
+    for (int unsigned pair = 0; (pair < pairs) && !test_over; pair++) begin
+      int unsigned first;
+      int unsigned offset;
+      longint      start;
+      string       here;
+      first  = 2 * pair;
+      offset = pair % HANDOVER_OFFSETS;
+      here   = $sformatf("%s, pair %0d", where, pair);
+      u_source.packet_budget = int'(first) + 2;
+
+      // first beat of the decoded job
+      start = cycle;
+      while (!test_over && (cycle - start < STALL_LIMIT) &&
+             !(m_axis_tvalid && (u_scoreboard.current_job == first) && (u_scoreboard.beat_in_job == 0))) begin
+        @(negedge aclk);
+      end
+      if (!(m_axis_tvalid && (u_scoreboard.current_job == first))) begin
+        dzg_tb_pkg::report_error({here, ": no first beat of the decoded job"});
+        return;
+      end
+      repeat (offset) @(negedge aclk);
+
+      handover_from = 16'(u_scoreboard.jobs[first].tag);
+      handover_to   = 16'(u_scoreboard.jobs[first+1].tag);
+      soft_reset_write(here);
+      hits += commit_handover;
+      $display("TB %s: soft reset written %0d cycles after the first beat, commit edge before cycle %0d%s", here,
+               offset, commit_cycle, commit_handover ? ", status beats handed over at it" : "");
+
+      // the held beat taken at the slow rate, then the rest at once
+      repeat (HANDOVER_HOLD) @(negedge aclk);
+      drain_output(here);
+      quiet_on = 1'b0;
+      u_scoreboard.soft_reset_end(u_source.packets_accepted);
+      in_soft_reset = 1'b0;
+      check_write(REG_CTRL, 32'h0, 4'hF, RESP_OKAY, {here, ", release"});
+      check_read(REG_STATUS, 32'h0, 32'h1, RESP_OKAY, 1'b1, {here, ", STATUS idle"});
+      check_job_balance(here);
+      check_write(REG_CTRL, 32'(1 << CTRL_CLEAR), 4'hF, RESP_OKAY, {here, ", clear_counters"});
+      u_sink.ready_percent = ready_percent;
+    end
+    u_source.packet_budget = -1;
+    $display("TB %s: status beats handed over at the commit edge in %0d of %0d pairs", where, hits, pairs);
+    if (hits == 0) begin
+      dzg_tb_pkg::report_error($sformatf("%s: in none of %0d pairs was the decoded job's status beat taken at the commit edge with the rejected job's loaded",
+                                         where, pairs));
+    end
+  endtask
+
+  // Soft resets under full input and a throttled output, each a swept time
+  // after the previous release and held for a swept time. The decoder keeps
+  // the output idle most of the time, so even ones also wait for a beat to
+  // be presented and a swept number of cycles more. Every fall of the
+  // datapath reset is checked above.
+  task automatic isolation_sweep(input int unsigned resets, input string where);
+    datapath_falls = 0;
+    ready_at_fall  = 0;
+    loads_at_fall  = 0;
+    isolation_on   = 1'b1;
+    for (int unsigned round = 0; (round < resets) && !test_over; round++) begin
+      int unsigned falls;
+      longint      start;
+      string       here;
+      here = $sformatf("%s, soft reset %0d", where, round);
+      repeat (ISOLATION_LEAD + (round * LEAD_STEP) % LEAD_SPAN) @(negedge aclk);
+      if (round % 2 == 0) begin
+        start = cycle;
+        while (!m_axis_tvalid && (cycle - start < STALL_LIMIT) && !test_over) @(negedge aclk);
+        repeat ((round / 2) % BEAT_OFFSETS) @(negedge aclk);
+      end
+      check_phase("soft reset", '0, here);
+      falls = datapath_falls;
+      soft_reset_write(here);
+      repeat ((round * HOLD_STEP) % HOLD_SPAN) @(negedge aclk);
+      drain_output(here);
+      if (datapath_falls != falls + 1) begin
+        dzg_tb_pkg::report_error($sformatf("%s: datapath reset fell %0d times", here, datapath_falls - falls));
+      end
+      check_read(REG_STATUS, 32'(1 << STATUS_IN_RESET), 32'(1 << STATUS_IN_RESET), RESP_OKAY, 1'b0, here);
+      check_job_balance(here);
+      quiet_on             = 1'b0;
+      u_sink.ready_percent = ready_percent;
+      soft_reset_end(here);
+    end
+    isolation_on = 1'b0;
+    $display("TB %s: datapath reset fell %0d times for %0d soft resets, %0d with s_axis_tready high before, %0d with a beat loaded at the edge",
+             where, datapath_falls, resets, ready_at_fall, loads_at_fall);
+    if (datapath_falls != resets) begin
+      dzg_tb_pkg::report_error($sformatf("%s: datapath reset fell %0d times for %0d soft resets", where,
+                                         datapath_falls, resets));
+    end
+  endtask
+
+  // ===========================================================================
   // Register port with overlapping requests
   // ===========================================================================
 
@@ -1586,10 +1884,20 @@ module tb;
     if (problem != "") finish_test(problem);
 
     // reset
+    if (assert_from != 0) $assertoff(0);
     #1ns;
     aresetn = 1'b0;
-    repeat (RESET_CYCLES) @(posedge aclk);
+    repeat (start_low) @(posedge aclk);
     aresetn <= 1'b1;
+    if (assert_from != 0) begin
+      fork
+        begin
+          repeat (assert_from) @(posedge aclk);
+          $asserton(0);
+          $display("TB assertions on at cycle %0d", cycle);
+        end
+      join_none
+    end
     repeat (4) @(posedge aclk);
 
     // traffic
