@@ -5,7 +5,12 @@ Dziggetai-TDEC design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. The change to the mirrored boundary
 schedule (architecture, section 3) was reviewed the same way before its RTL,
-and finding 13 comes from that review. Each finding below was shown with a
+and finding 13 comes from that review. The acquired stream starts
+(architecture, sections 3.3 and 3.6) were reviewed the same way before their
+RTL, and the reviewer found no fault, checking the deadlines of the fix-up
+against the LIFO and LLR latencies at every first-window length and odd and
+even W. The soft-reset isolation, which the three decoders share, was
+reviewed the same way, and findings 14 to 16 come from that review. Each finding below was shown with a
 failing case, and the plan was changed as stated. The last column names the
 test, assertion or run that covers the case. A test named there that does
 not pass is listed among the known issues of the README.
@@ -121,3 +126,36 @@ The following table lists the findings.
        fetched ahead, and no tail row is kept at segment 0's end.
      - ``llrbuf`` unit test (K = 40, 264, 1,088, 6,136, descending), tests
        ``k40_first``, ``fillers`` and ``workers``
+   * - 14
+     - A soft reset while the output register holds a hard-bit beat and
+       another job waits: the flag that tells the register unit and the
+       output register that the datapath was reset was a flop on the datapath
+       reset. The clear lands and changes it through an untimed clear-to-Q
+       arc, and the job counters and the packet close sample it at the next
+       edge.
+     - serious
+     - The flag is a hard-reset flop in ``dzg_soft_reset`` that falls at the
+       edge at which the clear asserts and rises at the edge at which the
+       datapath synchronizer releases. Only datapath logic reads the datapath
+       reset.
+     - tests ``soft_reset_isolation`` and ``soft_reset_isolation_stall``,
+       ``dzg_soft_reset_checker``
+   * - 15
+     - A header taken at the commit edge of the CTRL write of 1: masking
+       every register input from the datapath from that edge on would lose
+       its header pulse, so JOBS_IN and JOBS_ABORTED would each be one short.
+     - minor
+     - The header pulse is a hard-reset flop, and the input port is closed by
+       the soft-reset request from the cycle after the commit edge, so the
+       pulse of that header still counts.
+     - test ``soft_reset_header_edge``
+   * - 16
+     - The proposed test drove the datapath reset to an unknown value for the
+       cycle of the clear. A flop whose asynchronous reset is unknown takes
+       its clocked branch, so nothing goes unknown and the test could not
+       fail.
+     - minor
+     - No such test. Bound checker properties and soft-reset sweeps check
+       from the ports and the datapath reset that the clear lands only after
+       the input port has closed and that no beat is loaded at that edge.
+     - tests ``soft_reset_isolation`` and ``soft_reset_isolation_stall``

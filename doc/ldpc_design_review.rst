@@ -12,7 +12,9 @@ reviewed the same way before the change landed (findings P1 and P2). The
 reviewer found no case of a wrong read, output bit or stop decision, and both
 findings concern the verification around the change. The retiming of the
 check-node unit for the full size kept the stage table, and was not reviewed
-again. Each finding below was shown with a failing case,
+again. The soft-reset isolation, which the three decoders share, was
+reviewed the same way before its RTL (findings S1 to S3). Each finding below
+was shown with a failing case,
 and the design was changed as stated. The last column
 names the test, assertion or run that covers the case. A test named there
 that does not pass, or does not exist yet, is listed among the known issues
@@ -165,3 +167,36 @@ The following table lists the findings.
      - The rate count starts at the first edge at which the input port can
        take a beat after reset, as the interface specification states it.
      - test ``input_rate_sizes``, and the reset tests that check that edge
+   * - S1
+     - A soft reset while the output register holds a hard-bit beat and
+       another job waits: the flag that tells the register unit and the
+       output register that the datapath was reset was a flop on the datapath
+       reset. The clear lands and changes it through an untimed clear-to-Q
+       arc, and the job counters and the packet close sample it at the next
+       edge.
+     - serious
+     - The flag is a hard-reset flop in ``dzg_soft_reset`` that falls at the
+       edge at which the clear asserts and rises at the edge at which the
+       datapath synchronizer releases. Only datapath logic reads the datapath
+       reset.
+     - tests ``soft_reset_isolation``, ``soft_reset_isolation_stall`` and
+       ``soft_reset_status_edge``, ``dzg_soft_reset_checker``
+   * - S2
+     - A header taken at the commit edge of the CTRL write of 1: masking
+       every register input from the datapath from that edge on would lose
+       its header pulse, so JOBS_IN and JOBS_ABORTED would each be one short.
+     - minor
+     - The header pulse is a hard-reset flop, and the input port is closed by
+       the soft-reset request from the cycle after the commit edge, so the
+       pulse of that header still counts.
+     - test ``soft_reset_header_edge``
+   * - S3
+     - The proposed test drove the datapath reset to an unknown value for the
+       cycle of the clear. A flop whose asynchronous reset is unknown takes
+       its clocked branch, so nothing goes unknown and the test could not
+       fail.
+     - minor
+     - No such test. Bound checker properties and soft-reset sweeps check
+       from the ports and the datapath reset that the clear lands only after
+       the input port has closed and that no beat is loaded at that edge.
+     - tests ``soft_reset_isolation`` and ``soft_reset_isolation_stall``

@@ -88,55 +88,76 @@ with the model, a cycle watchdog fails a hung run, and the register counters
 are checked at the end against the jobs' outcomes. The following table lists
 the tests.
 
-======================  ==========================================================
-Test                    Purpose
-======================  ==========================================================
-``bg1_z384_m46``        Base graph 1, Z = 384, M = 46, fixed iterations
-``bg2_z104_m42``        Base graph 2, Z = 104, M = 42, fixed iterations
-``z2_both``             Z = 2 on both graphs
-``sets``                One Z of every set on both graphs
-``m_range``             M = 4 and the largest M of each graph
-``max_filler``          The largest legal F
-``shifts``              Shifts of 0 and Z - 1 and rotations that wrap
-``one_iteration``       One iteration
-``packer_edges``        Z of 56 to 128, on both sides of the 64-bit beat
-``gaps_backpressure``   Input gaps 50%, output ready 30%
-``accuracy40``          20 blocks of each accuracy point at its 10% crossing
-``early_stop``          Stops at iteration 2 or later followed at once by another
-                        job, a codeword converging in iteration 1, a one-iteration
-                        job not converged with its CRC passing, a job that never
-                        converges
-``overlap``             Back-to-back jobs alternating graph, Z, alpha and beta with
-                        early stop on
-``throughput``          Base graph 1, Z = 384, M = 46, eight iterations, back to
-                        back, output ready 50%, at most 4,000 cycles per block
-``throughput_m4``       The same at M = 4, at most 1,000 cycles per block
-``input_rate``          Accepted input beats per cycle at Z = 384, at least 990 per
-                        mille per job
-``input_rate_sizes``    The same at every lifting size from 16 up on both graphs,
-                        two pairs of M = 4 jobs of one iteration per size, each
-                        pair loaded back to back into two free banks
-``bad_headers``         Every header error code and both length errors among good
-                        jobs
-``alt_stall``           Alternating large and small jobs with the output held
-                        until the input is refused
-``regs_access``         Register access types, SLVERR, W1C, clear_counters, under
-                        traffic
-``axil_overlap``        Overlapping register writes and reads with held and
-                        random responses, reads around each write taking effect
-``hard_reset``          Block reset in decoding, an input packet and an output
-                        packet, each followed by an access on every port, taken
-                        at the first edge the reset rule allows
-``soft_reset_input``    Soft reset inside an input packet
-``soft_reset_output``   Soft reset inside an output packet
-``soft_reset_decode``   Soft reset while decoding
-``mixed``               Random mix of graphs, sizes, modes and CRCs
-``mixed_out_stall``     The mix with the output mostly stalled
-``mixed_in_starve``     The mix with the input mostly idle
-``*_random``            Two tests repeated from a random initial state
-``ldpc_sweep``          Cycles per block for every M of both graphs
-                        (``make ldpc-sweep``)
-======================  ==========================================================
+==============================  ==========================================================
+Test                            Purpose
+==============================  ==========================================================
+``bg1_z384_m46``                Base graph 1, Z = 384, M = 46, fixed iterations
+``bg2_z104_m42``                Base graph 2, Z = 104, M = 42, fixed iterations
+``z2_both``                     Z = 2 on both graphs
+``sets``                        One Z of every set on both graphs
+``m_range``                     M = 4 and the largest M of each graph
+``max_filler``                  The largest legal F
+``shifts``                      Shifts of 0 and Z - 1 and rotations that wrap
+``one_iteration``               One iteration
+``packer_edges``                Z of 56 to 128, on both sides of the 64-bit beat
+``gaps_backpressure``           Input gaps 50%, output ready 30%
+``accuracy40``                  20 blocks of each accuracy point at its 10% crossing
+``early_stop``                  Stops at iteration 2 or later followed at once by another
+                                job, a codeword converging in iteration 1, a one-iteration
+                                job not converged with its CRC passing, a job that never
+                                converges
+``overlap``                     Back-to-back jobs alternating graph, Z, alpha and beta with
+                                early stop on
+``throughput``                  Base graph 1, Z = 384, M = 46, eight iterations, back to
+                                back, output ready 50%, at most 4,000 cycles per block
+``throughput_m4``               The same at M = 4, at most 1,000 cycles per block
+``input_rate``                  Accepted input beats per cycle at Z = 384, at least 990 per
+                                mille per job
+``input_rate_sizes``            The same at every lifting size from 16 up on both graphs,
+                                two pairs of M = 4 jobs of one iteration per size, each
+                                pair loaded back to back into two free banks
+``bad_headers``                 Every header error code and both length errors among good
+                                jobs
+``alt_stall``                   Alternating large and small jobs with the output held
+                                until the input is refused
+``regs_access``                 Register access types, SLVERR, W1C, clear_counters, under
+                                traffic
+``axil_overlap``                Overlapping register writes and reads with held and
+                                random responses, reads around each write taking effect
+``hard_reset``                  Block reset in decoding, an input packet and an output
+                                packet, each followed by an access on every port, taken
+                                at the first edge the reset rule allows
+``soft_reset_input``            Soft reset inside an input packet
+``soft_reset_output``           Soft reset inside an output packet
+``soft_reset_decode``           Soft reset while decoding
+``soft_reset_header_edge``      Soft resets of the idle block with one header offered
+                                from 6 cycles before to 6 cycles after the CTRL write,
+                                one of them taken at the edge after which
+                                ``s_axil_bvalid`` is high
+``soft_reset_status_edge``      80 pairs of a one-iteration job of base graph 2, Z = 2,
+                                M = 4 and a rejected job right behind it, output ready
+                                30%, each pair cut by a soft reset written 0 to 7
+                                cycles after the first output beat of the decoded job.
+                                At least one pair must have the decoded job's status
+                                beat taken and the rejected job's loaded at the edge
+                                after which ``s_axil_bvalid`` is high.
+``soft_reset_isolation``        32 soft resets at random places in busy traffic, each
+                                held a random time, output ready 50%, with the
+                                datapath reset checks
+``soft_reset_isolation_stall``  The same with output ready 20%
+``mixed``                       Random mix of graphs, sizes, modes and CRCs
+``mixed_out_stall``             The mix with the output mostly stalled
+``mixed_in_starve``             The mix with the input mostly idle
+``*_random``                    Two tests repeated from a random initial state
+``ldpc_sweep``                  Cycles per block for every M of both graphs
+                                (``make ldpc-sweep``)
+==============================  ==========================================================
+
+Soft resets end with the job counters read at rest and the datapath reset
+checks of the isolation tests, as in the Dziggetai-TDEC verification plan,
+section 2.2. A status beat valid on the output when the soft reset takes
+effect counts as sent, so the rejected job of ``soft_reset_status_edge`` must
+be counted once, in JOBS_OUT.
 
 The input rate of a job is the number of its beats taken divided by the
 number of cycles in which one of its beats was offered while a bank was free.
@@ -258,6 +279,11 @@ egress          Output held until accepted, one status beat per job in order,
 regs            Handshakes, SLVERR offsets, W1C and clear rules, no header
                 accepted in reset
 ==============  ==============================================================
+
+A unit checker starts its checks after a reset that it has seen, and its
+shadow queues and counts are cleared by that reset. Under a random initial
+state the datapath reset can read high at the first clock edge, before its
+synchronizer has cleared.
 
 4. Coverage
 ===========

@@ -7,7 +7,8 @@ who had no part in it and had only the requirements, the plan and a statement
 of the standard's rules. Each hunted one kind of failure across the whole
 design (ordinary operation, limits and errors, budgets) and reported only
 faults shown with a failing case. The plan was fixed before the specification
-and the RTL were written.
+and the RTL were written. The soft-reset isolation, which the three decoders
+share, was reviewed the same way before its RTL (findings S1 to S3).
 
 1. Findings
 ===========
@@ -101,6 +102,22 @@ R2    Low       The specification referred to an input       The factor 3 is sta
                 scaling factor that no document gave, so     specification, section 4.2, and the study    ``make polar-accuracy``
                 the accuracy inputs could not be rebuilt     is in the architecture, section 5.
                 from the specification alone.
+S1    High      A soft reset while the output register       The flag is a hard-reset flop in             soft_isolation,
+                holds a payload beat and another job waits:  dzg_soft_reset that falls at the edge at     dzg_soft_reset_checker
+                the flag that tells the register unit and    which the clear asserts and rises at the
+                the beat packer that the datapath was reset  edge at which the datapath synchronizer
+                was a flop on the datapath reset, changed    releases. The packer is flushed by the
+                by the clear through an untimed clear-to-Q   soft-reset request.
+                arc and sampled at the next edge.
+S2    Low       A header taken at the commit edge of the     The header pulse stays a hard-reset flop,    soft_reset_header_edge
+                CTRL write of 1: masking every register      and the input port is closed by the soft-
+                input from the datapath from that edge on    reset request from the cycle after the
+                would lose its header pulse.                 commit edge.
+S3    Low       The proposed test drove the datapath reset   No such test. Checker properties and a       soft_isolation
+                to an unknown value for the cycle of the     soft-reset sweep check from the ports and
+                clear. A flop whose asynchronous reset is    the datapath reset that the clear lands
+                unknown takes its clocked branch, so the     after the input port has closed and that no
+                test could not fail.                         beat is loaded at that edge.
 ====  ========  ===========================================  ===========================================  ===========================
 
 The reviewer found the rest sound: no operation reads a partial sum, a PC

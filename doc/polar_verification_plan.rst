@@ -157,12 +157,39 @@ Test                       Purpose
 ``mixed_out_stall``        The mix with the output mostly stalled
 ``mixed_in_starve``        The mix with the input mostly idle
 ``accuracy40``             Ten blocks of each accuracy point near its 10% figure
+``soft_status_handover``   64 pairs of a decoded job and a job rejected on its
+                           header, output ready 30%, each cut by a soft reset
+                           written 0 to 7 cycles after the decoded job's first
+                           beat. At some commit edges the decoded job's status
+                           beat is taken as the rejected job's is loaded, and
+                           the test fails unless that happens at least once.
+                           Counters at rest after each pair.
+``soft_isolation``         24 soft resets under full input and output ready
+                           60%, half of them a swept 0 to 5 cycles after an
+                           output beat is presented. Port rules at the fall of
+                           the datapath reset, counters in each soft reset.
+``power_up_121`` to        Block reset alone from 32 random initial states,
+``_152``                   then one short job
 =========================  =======================================================
 
 The cycles per block of a throughput test are the intervals between status
 beats after two warm-up jobs. The input rate of a job is the number of its
 beats taken divided by the number of cycles in which one of its beats was
 offered while a bank was free.
+
+In ``soft_status_handover`` and ``soft_isolation`` the expected counters come
+from the ports. JOBS_IN counts the headers taken, JOBS_OUT the status beats
+sent, and JOBS_ABORTED every job whose own status beat was not sent, so a job
+closed by an aborted status beat counts in both. Four cycles after the write
+response of the soft reset, only the beat then valid and one aborted status
+beat may leave until the release. ``soft_isolation`` also watches the
+datapath reset ``rst_n`` of the top. At the edge after which it falls,
+``s_axis_tready`` must have been low in the cycle before, and no beat may
+enter the output register other than one already presented and not taken.
+
+The power-up tests hold ``aresetn`` high at time 0, pull it low before the
+first clock edge for five cycles, and turn assertions on at the third edge
+after the release.
 
 3. Assertions
 =============
@@ -190,11 +217,18 @@ pe         Stage pointer names its own copy after a stage operation, pointers
 psum       Fields in range, one stage written per update, copy equality
 list       Active slots min(2^i, L_job), survivors distinct and a prefix of
            active parents, no commit in an operation cycle, one result per job,
-           metrics within N_MAX x LLR_MAX, traceback rows in order
+           metrics within N_MAX x LLR_MAX during a job, traceback rows in
+           order
 egress     Statuses in token order, no traceback buffer read before its record
            or while written, each buffer freed once, output hold
 regs       AXI4-Lite channel rules and register behaviour
 =========  ====================================================================
+
+A checker starts its checks after a reset that it has seen, because under a
+random initial state the datapath reset can read high at the first clock edge,
+before its synchronizer has cleared. The path metrics have no reset and are
+loaded at job start, so their bound is checked only while a job is in the
+list.
 
 
 4. Coverage

@@ -79,6 +79,16 @@ dzg_egress          ``dv/egress/tb_egress.sv``              natural-order packin
 dzg_regs            ``dv/regs/tb_regs.sv``                  register map and the C header's offsets
 ==================  ======================================  ========================================
 
+The CRC testbench also runs with ``+SETUP_IN_COMBINE`` (``crc_setup_nw32`` and
+``crc_setup_nw8``). Each job there stops after a D1 that holds a codeword, as a
+job stopped by agreement does, and the next job's setup lands a set number of
+cycles after the last D1 output. The jobs sweep that number from 1 to N + 8 at
+K = 48, 416, 1,088 and 6,144, so the setup lands in every cycle of the combine
+and in the cycle of the verdict, which is due N + 4 cycles after that output.
+A verdict must come when the setup lands after the verdict's cycle and none
+when it lands before. The pass must never be high without the verdict, and the
+verdicts of the next job must be right.
+
 2.2 Top-level tests
 -------------------
 
@@ -89,41 +99,74 @@ compares every output beat with the model. Protocol checkers are bound to the
 three ports, and a cycle watchdog fails a hung run. The following table lists
 the tests.
 
-======================  ==========================================================
-Test                    Purpose
-======================  ==========================================================
-``k6144_it1``           K = 6,144 at one iteration, both algorithms
-``k6144_it6``           K = 6,144 at six iterations, both algorithms
-``workers``             Every worker count, K = 40 to 6,144, including 6,128 and 6,136
-``fillers``             Filler bits, K = 40 on one worker
-``k40_after_6144``      A small job right after a large one
-``k40_first``           K = 40 as the first job after reset
-``iterations``          K = 1,024, 2,048 and 6,144 at several iterations
-``throughput``          Back-to-back K = 6,144 at six iterations, output ready 50%
-``bad_headers``         Every header error and both length errors among good jobs
-``stop_agree``          Early stop by agreement
-``stop_never``          CRC that never passes
-``stop_crc``            CRC early stop
-``crc_odd_w``           CRC early stop at K = 6,136, 1,048 and 4,088
-``crc_k1088``           CRC early stop with a one-step first window
-``crc_each_poly``       CRC passing after one iteration and never, each polynomial
-``crc_poly``            Polynomial writes while jobs wait and decode
-``mixed``               Random mix of sizes, modes and algorithms
-``mixed_out_stall``     The mix with the output mostly stalled
-``mixed_in_starve``     The mix with the input mostly idle
-``alt_backpressure``    Alternating 40 and 6,144 with the output held until the
-                        input is refused
-``input_rate``          Accepted input beats per cycle over a long job
-``hard_reset``          Hard reset in a half-iteration, an input packet and an
-                        output packet, each followed by a first-cycle access
-``soft_reset_alone``    Soft reset in each phase with one job in the block
-``soft_reset_traffic``  Soft reset in each phase under traffic
-``regs_reset``          Register reset values
-``regs_access``         Register access types, byte writes, SLVERR, counters
-``axil_overlap``        Overlapping register writes and reads with held and
-                        random responses, reads around each write taking effect
-``halfiter_sweep``      Half-iteration length at every legal K (``make sweep``)
-======================  ==========================================================
+==============================  ==========================================================
+Test                            Purpose
+==============================  ==========================================================
+``k6144_it1``                   K = 6,144 at one iteration, both algorithms
+``k6144_it6``                   K = 6,144 at six iterations, both algorithms
+``workers``                     Every worker count, K = 40 to 6,144, including 6,128 and 6,136
+``fillers``                     Filler bits, K = 40 on one worker
+``k40_after_6144``              A small job right after a large one
+``k40_first``                   K = 40 as the first job after reset
+``iterations``                  K = 1,024, 2,048 and 6,144 at several iterations
+``throughput``                  Back-to-back K = 6,144 at six iterations, output ready 50%
+``bad_headers``                 Every header error and both length errors among good jobs
+``stop_agree``                  Early stop by agreement
+``stop_never``                  CRC that never passes
+``stop_crc``                    CRC early stop
+``crc_odd_w``                   CRC early stop at K = 6,136, 1,048 and 4,088
+``crc_k1088``                   CRC early stop with a one-step first window
+``crc_each_poly``               CRC passing after one iteration and never, each polynomial
+``crc_poly``                    Polynomial writes while jobs wait and decode
+``mixed``                       Random mix of sizes, modes and algorithms
+``mixed_out_stall``             The mix with the output mostly stalled
+``mixed_in_starve``             The mix with the input mostly idle
+``alt_backpressure``            Alternating 40 and 6,144 with the output held until the
+                                input is refused
+``input_rate``                  Accepted input beats per cycle over a long job
+``hard_reset``                  Hard reset in a half-iteration, an input packet and an
+                                output packet, each followed by a first-cycle access
+``soft_reset_alone``            Soft reset in each phase with one job in the block
+``soft_reset_traffic``          Soft reset in each phase under traffic
+``soft_reset_header_edge``      Soft resets of the idle block with one header offered
+                                from 6 cycles before to 6 cycles after the CTRL write,
+                                one of them taken at the edge after which
+                                ``s_axil_bvalid`` is high
+``soft_reset_isolation``        32 soft resets at random places in busy traffic, each
+                                held a random time, output ready 50%, with the
+                                datapath reset checks
+``soft_reset_isolation_stall``  The same with output ready 20%
+``power_up_*``                  The block reset alone from a random initial state on
+                                seeds 141 to 156, ``aresetn`` low for five cycles,
+                                assertions on from the third edge after the release,
+                                then one K = 40 job
+``regs_reset``                  Register reset values
+``regs_access``                 Register access types, byte writes, SLVERR, counters
+``axil_overlap``                Overlapping register writes and reads with held and
+                                random responses, reads around each write taking effect
+``halfiter_sweep``              Half-iteration length at every legal K (``make sweep``)
+==============================  ==========================================================
+
+Every soft reset waits for the output to come to rest, after the beat held
+when the reset took effect and any aborted status beat have been accepted. The
+testbench then reads JOBS_IN, JOBS_OUT and JOBS_ABORTED before it writes CTRL
+back to 0.
+JOBS_IN must equal the headers taken, a header taken at the edge after which
+``s_axil_bvalid`` of the write is high included. JOBS_ABORTED must equal the
+jobs dropped plus the aborted status beats sent, and JOBS_OUT + JOBS_ABORTED
+must equal JOBS_IN plus the aborted status beats, because a job closed by an
+aborted status beat counts in both. The header-edge test fails unless at least
+one header lands on that edge.
+
+The isolation tests write CTRL with address and data together and leave the
+output flowing. A monitor bound to the top watches ``rst_n``, the output of
+the datapath reset synchronizer, and at each fall with ``aresetn`` high it
+checks that the fall comes at a clock edge, that ``s_axis_tready`` was low in
+the cycle before that edge, and that the output after the edge holds the beat
+that was waiting before it or no beat at all. The fall must come within three
+edges after the rise of ``s_axil_bvalid``, and the scoreboard takes the beat
+on the bus after that edge as the one the reset keeps. A test fails unless
+every soft reset gave one checked fall.
 
 3. Assertions
 =============
@@ -161,6 +204,12 @@ Checker                     Invariants
 ``dzg_tdec_checker``        Half-iteration length at most K/N + 48, decoder
                             alternation, job constants
 ==========================  ===================================================
+
+A unit checker starts its checks one cycle after the release of a reset that
+it has seen, and its shadow queues, counts and scoreboards are cleared by that
+reset. Under a random initial state the datapath reset can read high at the
+first clock edge, before its synchronizer has cleared, so a checker that
+trusted its own reset flop would compare random state there.
 
 4. Coverage
 ===========
