@@ -238,9 +238,16 @@ def plan(args):
         label = " ".join([unit] + settings)
         if label in (job.unit for job in jobs.values()):
             label += f" ({cell})"
+        # eqcheck takes no escaped name for a top, so a copy that the layout
+        # named after a nested instance is renamed in the job's netlist
+        netlist_top, netlist_text = cell, module_text(cell, modules)
+        if cell.startswith("\\"):
+            netlist_top = re.sub(r"\W", "_", cell[1:])
+            netlist_text = re.sub(rf"^module\s+{re.escape(cell)}\s*\(",
+                                  f"module {netlist_top} (", netlist_text, flags=re.M)
         jobs[key] = Job(name=re.sub(r"[^\w]+", "_", label).strip("_"),
-                        unit=label, golden_top=unit, netlist_top=cell,
-                        netlist_text=module_text(cell, modules),
+                        unit=label, golden_top=unit, netlist_top=netlist_top,
+                        netlist_text=netlist_text,
                         parameters=parameters,
                         cells=count_cells(modules[cell], modules))
 
