@@ -665,3 +665,9 @@ reset with the block.
   a beat that is valid stays valid until it is accepted, and the packet is
   then closed by a status beat with aborted = 1 and err = 11, with the tag of
   the job and halves 0. That job counts in JOBS_ABORTED.
+
+The soft reset takes effect at most three cycles after ``s_axil_bvalid`` of
+the CTRL write rises. A testbench must accept either outcome for a beat that is
+presented or accepted in those cycles, and for a register read whose address
+is accepted up to four cycles after that rise (the job counters and
+STATUS.busy).

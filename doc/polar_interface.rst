@@ -656,4 +656,6 @@ reset with the block.
 
 The soft reset takes effect at most three cycles after ``s_axil_bvalid`` of
 the CTRL write rises. A testbench must accept either outcome for a beat that is
-presented or accepted in those cycles.
+presented or accepted in those cycles, and for a register read whose address
+is accepted up to four cycles after that rise (the job counters and
+STATUS.busy).
