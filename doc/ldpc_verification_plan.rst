@@ -222,18 +222,18 @@ lag when the previous row is disjoint from it, and at most the larger of
 P - 1 + d and d_prev + d - 2 when the previous row shares a column with it.
 The following table gives the bound for every remaining case.
 
-=====================  ==========  ===================  ====================
-Case                   Rows of A   Lag of A at P = 6    d_B + d_C + d_H
-=====================  ==========  ===================  ====================
-BG2 triples            28 to 37    10 (rows 20 to 40    11 or more
+=====================  ==========  =====================  ====================
+Case                   Rows of A   Lag of A at P = 6      d_B + d_C + d_H
+=====================  ==========  =====================  ====================
+BG2 triples            28 to 37    10 (rows 20 to 40      11 or more
                                    of degree 5 at most,
                                    rows 19 and 20 share)
-BG2 job end, M >= 22   19 to 39    10                   15 or more
-BG2 job end, M 13, 19  10, 16      10                   17
-BG1 job end, M >= 22   19 to 43    11 (degree 6 at      17 or more
+BG2 job end, M >= 22   19 to 39    10                     15 or more
+BG2 job end, M 13, 19  10, 16      10                     17
+BG1 job end, M >= 22   19 to 43    11 (degree 6 at        17 or more
                                    most from row 20)
-BG1 job end, M 18, 19  15, 16      12                   20
-=====================  ==========  ===================  ====================
+BG1 job end, M 18, 19  15, 16      12                     20
+=====================  ==========  =====================  ====================
 
 The closest approach measured is 2 cycles, on base graph 2 between rows 30
 and 33 (``make ldpc-sweep``, which runs every M of both graphs, and the
