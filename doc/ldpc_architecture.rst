@@ -351,12 +351,12 @@ delays on every port. The following table gives its figures.
 ==============================  ==========================================
 Figure                          Value
 ==============================  ==========================================
-Cells with a signal pin         172,011
-Cells with taps and fillers     407,502
+Cells with a signal pin         171,961
+Cells with taps and fillers     407,528
 Macros                          78 (64 of 64 x 64, 14 of 64 x 256)
 Core area                       103,686 um2
-Setup slack, WC and BC          +683.9 ps and +1,429.7 ps
-Hold slack, WC and BC           +43.2 ps and +6.7 ps
+Setup slack, WC and BC          +777.0 ps and +1,471.7 ps
+Hold slack, WC and BC           +43.7 ps and +8.1 ps
 Unrouted nets                   0
 Router DRC violations           0
 ==============================  ==========================================

@@ -65,7 +65,10 @@ known issues follow.
   recursion of the other direction one 16-step window behind, so that the
   worker boundaries start from the neighbours' values of the same
   half-iteration. Next-iteration initialization with a one-step acquisition
-  serves the middle and the inner windows.
+  serves the inner windows. The stream starts at the middle are acquired
+  again in every half-iteration by a fourth recursion over six steps of the
+  other segment, and the first nine stream metrics are recomputed from
+  them.
 - Ping-pong LLR buffer, so the next block loads while the current one decodes,
   and two hard-bit halves, so output backpressure stalls decoding only once
   two jobs, decoded or rejected, wait for the output.
@@ -116,8 +119,8 @@ figure was measured on the RTL of this release with the make target named.
 |---|---|---|---|
 | Half-iteration length, every legal K | K/N + 48 | K/N + 47 at worst (W = 33 and W = 383) | `make sweep` |
 | K = 6,144 at 6 iterations, back to back, output ready 50% | 3,100 cycles per job | 2,869.8 cycles per job on average, 2,894 at most (822 Mbps) | `make test-top` (`throughput`) |
-| Input rate, K = 6,144 | one beat per cycle | 1.00 beat per cycle | `make test-top` (`input_rate`) |
-| Log-MAP at K = 1,024, gap to floating-point Log-MAP at 10% BLER, 32 workers | 0.2 dB | 0.190 dB | `make accuracy` |
+| Input rate, K = 6,144 | one beat per cycle while an LLR buffer half is free, but for the waits of the interface specification, section 7.2 | 1.00 beat per cycle over the middle half of the job's beats | `make test-top` (`input_rate`) |
+| Log-MAP at K = 1,024, gap to floating-point Log-MAP at 10% BLER, 32 workers, five seed sets of 400 blocks per point | 0.2 dB on every set | 0.149 dB on the worst set, 0.117 dB on average (0.111, 0.111, 0.149, 0.120 and 0.096 dB) | `make accuracy` |
 | RTL against the model on 40 blocks of the accuracy run | bit-exact | bit-exact | `make test-top` (`accuracy40`) |
 | Line and branch coverage of the RTL | 90% | 100% of 2,392 lines and 672 branches after 2 listed exclusions, 45 of 45 cover points | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
@@ -128,12 +131,15 @@ figure was measured on the RTL of this release with the make target named.
 | Synthesized 8-worker netlist, one top-level test from unknown state | bit-exact, control outputs known after reset | bit-exact on the mix of K = 40, 1,024 and 6,144, every control output known | `make gls` |
 | Job order, formal | proved | unbounded (induction) at four workers | `make formal` |
 
-At K = 1,024 the floating-point full-block decoder reaches 10% BLER at
-0.544 dB and the fixed-point model with 32 workers at 0.734 dB. The same
-schedule gives 0.146 dB with one worker, 0.179 dB with 8 and 0.205 dB with
-16. The previous schedule, with both segments of a worker streaming upward,
-gave 0.464 dB with 32 workers. The architecture, section 3.6, has the whole
-study.
+`make accuracy` runs the fixed-point model and the floating-point full-block
+decoder on five seed sets of 400 blocks at each of nine points from 0.2 to
+1.8 dB, and fails if the gap of any set exceeds 0.2 dB. Over the five sets
+the floating-point decoder reaches 10% BLER at 0.528 dB on average and the
+fixed-point model with 32 workers at 0.645 dB. The mean gap of the same
+schedule is 0.159 dB with 16 workers, 0.181 dB with 8 and 0.197 dB with one
+(one set at 0.212 dB), where the target is stated for 32 workers. Without the
+acquired stream starts the gap is 0.255 dB on average with 32 workers. The
+architecture, section 3.6, has the whole study.
 
 ### Release 1.0
 
@@ -148,13 +154,15 @@ simulated; the gate-level test runs on the synthesized netlist.
 
 ### Known issues
 
-- The accuracy target is met with a small margin. Near 10% BLER a point of
-  400 blocks holds about 40 block errors, so figures that differ by less
-  than about 0.03 dB are not distinguishable, and 0.190 dB lies within that
-  distance of the 0.2 dB limit. With 16 workers the same schedule measures
-  0.205 dB (the target is stated for 32). A stronger schedule, opposite
-  streams with acquired stream starts at 0.102 dB in the model, is described
-  in the architecture, section 3.6, and is not built.
+- The accuracy figures are measured at K = 1,024, where every first window
+  is full, so the rule that keeps the stream's metrics in a first window
+  shorter than 16 steps is exercised by the model checks and the top-level
+  tests but not by any accuracy figure.
+- The soft-reset isolation is checked in RTL simulation by the checkers and
+  the soft-reset tests. The clear-to-output arcs of the datapath reset are
+  still not timed, because the isolation makes the hard-reset side ignore
+  them, and the gate-level test has no datapath reset net for the isolation
+  monitor.
 - Most addressing properties are proved only to a bounded depth: every
   property at K = 40, 48, 56 and 64 to the depths in the verification plan,
   and three of them unbounded. The ordering proof is unbounded, but it
@@ -292,9 +300,9 @@ named.
 | ctrl properties (scoreboard, pending bits, limits, edge order, speculative layer, job order and tags), formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | every property unbounded by induction but one, `f_good_iterations`, bounded at depth 33 (a whole job reaches egress at step 32) | `make ldpc-formal` |
 | cnu properties (V2C FIFO, record queue, write order), formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | every property unbounded by induction but one, `f_read_not_pending`, bounded at depth 34 (two iterations of the smallest graph from the first issue to the last write event) | `make ldpc-formal` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 29 killed, 1 waived as equivalent (M20) | `make ldpc-mutants` |
-| Synthesis, Z_MAX = 384, slow corner, 384 MHz | no negative slack | 503,963 cells and 305 macros, +350 ps with the layout estimate, +110 ps with ideal clocks | `make ldpc-synth` |
-| Synthesis, Z_MAX = 96 (units kept apart), slow corner, 384 MHz | no negative slack | 147,478 cells and 78 macros, +379 ps with the layout estimate, +271 ps with ideal clocks | `make ldpc-synth-z96` |
-| Layout, Z_MAX = 96, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +683.9 ps (WC) and +1,429.7 ps (BC), hold +43.2 ps (WC) and +6.7 ps (BC); 172,011 cells, 78 macros, core 103,685 um2 | `make ldpc-pnr`, `make ldpc-pnr-timing` |
+| Synthesis, Z_MAX = 384, slow corner, 384 MHz | no negative slack | 504,393 cells and 305 macros, +326 ps with the layout estimate, +166.7 ps with ideal clocks | `make ldpc-synth` |
+| Synthesis, Z_MAX = 96 (units kept apart), slow corner, 384 MHz | no negative slack | 147,383 cells and 78 macros, +379 ps with the layout estimate, +270.9 ps with ideal clocks | `make ldpc-synth-z96` |
+| Layout, Z_MAX = 96, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +777.0 ps (WC) and +1,471.7 ps (BC), hold +43.7 ps (WC) and +8.1 ps (BC); 171,961 cells, 78 macros, core 103,685 um2 | `make ldpc-pnr`, `make ldpc-pnr-timing` |
 | Equivalence of the routed Z_MAX = 96 netlist to the RTL | proved | 11 of 11 unit jobs proved | `make ldpc-equiv` |
 | Synthesized Z_MAX = 96 netlist, one top-level test from unknown state | bit-exact, control outputs known after reset | bit-exact on six jobs of both graphs with early stop on and off, every control output known | `make ldpc-gls` |
 
@@ -315,7 +323,7 @@ netlist.
 
 ### Known issues
 
-- Hold slack at the fast corner of the Z_MAX = 96 layout is +6.7 ps. The
+- Hold slack at the fast corner of the Z_MAX = 96 layout is +8.1 ps. The
   timer skips some XOR and XNOR arcs of the fast-corner cell library, as for
   the turbo decoder.
 - The layout gives the two reset synchronizers modules of their own that
