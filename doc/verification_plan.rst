@@ -27,9 +27,10 @@ File                      Content
 ``dzg_sched_float.py``    Floating-point arithmetic for the model's schedule core,
                           which splits the accuracy gap into the schedule's part
                           and the arithmetic's part
-``accuracy.py``           Block error rate study of the fixed-point model against
-                          the floating-point reference, with the boundary schedules
-                          of the architecture, section 3.6
+``accuracy.py``           Block error rate of the fixed-point model against the
+                          floating-point reference on five seed sets, and with
+                          ``--study`` the boundary schedules of the architecture,
+                          section 3.6
 ``vectors.py``            Input and expected output beats of a job list
 ``test_model.py``         Self-checks: a scalar loop-by-loop model that the
                           vectorized model must match at every half-iteration, the
@@ -452,7 +453,8 @@ Run                         Scope
                             elaboration, coverage, ``formal-ci`` and mutants,
                             on a clean clone
 ``make sweep``              Half-iteration length at every legal K
-``make accuracy``           The accuracy study, 400 blocks per point
+``make accuracy``           The accuracy target on five seed sets, 400 blocks
+                            per point
 ``make formal``             Every addressing and ordering task of section 5
 ``make synth``              Synthesis and timing at 32 workers
 ``make synth-nw8``          Synthesis and timing at 8 workers
