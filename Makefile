@@ -18,7 +18,7 @@ TB_F         := dv/tb/tb.f
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: ci ci-rest lint test test-model test-units test-top sweep elab accuracy accuracy-quick mutants mutants-equiv coverage clean
+.PHONY: ci ci-rest lint test test-model test-units test-top sweep elab accuracy accuracy-quick accuracy-study mutants mutants-equiv coverage clean
 
 # per-landing checks of the three blocks; synthesis, layout and the long proofs run outside it
 # The addressing proof is single-threaded and the longest step, so it runs
@@ -180,6 +180,9 @@ accuracy:
 
 accuracy-quick:
 	$(PYTHON) dv/model/accuracy.py --quick
+
+accuracy-study:
+	$(PYTHON) dv/model/accuracy.py --study
 
 # =============================================================================
 # LDPC decoder

@@ -337,7 +337,7 @@ first window is full at 1, 8, 16 and 32 workers, so the first-window
 exception does not act in the study.
 
 The following table gives the results of the study run of the accuracy
-script (``accuracy.py --study``) at K = 1,024, rate 1/3, six iterations,
+script (``make accuracy-study``) at K = 1,024, rate 1/3, six iterations,
 Log-MAP and 32 workers unless stated. Each row was run on the five seed sets
 of ``make accuracy`` (sets 1 to 5, 400 blocks per point). The Eb/N0 of 10%
 BLER of each set is interpolated log-linearly between the two points of the

@@ -104,7 +104,8 @@ runs a subset of `test-top` or `test-units`.
 | `make mutants` | The 30 mutants of `dv/mutants/mutants.csv` against their tests |
 | `make sweep` | Half-iteration length at every legal K |
 | `make formal` | All addressing and ordering proofs |
-| `make accuracy` | The accuracy study of the reference model |
+| `make accuracy` | The accuracy target of the reference model on five seed sets |
+| `make accuracy-study` | The boundary schedule study of the architecture, section 3.6 |
 | `make synth`, `make synth-nw8` | Synthesis and timing of the 32- and 8-worker builds |
 | `make pnr`, `make pnr-timing` | Layout of the 8-worker build and its routed timing at both corners |
 | `make equiv` | Equivalence of the routed 8-worker netlist to the RTL, unit by unit |
