@@ -125,8 +125,8 @@ figure was measured on the RTL of this release with the make target named.
 | RTL against the model on 40 blocks of the accuracy run | bit-exact | bit-exact | `make test-top` (`accuracy40`) |
 | Line and branch coverage of the RTL | 90% | 100% of 2,392 lines and 672 branches after 2 listed exclusions, 45 of 45 cover points | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Synthesis, 32 workers, slow corner, 384 MHz | no negative slack | 605,279 cells, +35 ps with the layout estimate, +118 ps with ideal clocks | `make synth` |
-| Synthesis, 8 workers, slow corner, 384 MHz | no negative slack | 212,750 cells, +209 ps with the layout estimate, +218 ps with ideal clocks | `make synth-nw8` |
+| Synthesis, 32 workers, slow corner, 384 MHz | no negative slack | 910,449 cells, +11 ps with the layout estimate, +143.9 ps with ideal clocks | `make synth` |
+| Synthesis, 8 workers, slow corner, 384 MHz | no negative slack | 289,470 cells, +165 ps with the layout estimate, +107.1 ps with ideal clocks | `make synth-nw8` |
 | Layout, 8 workers, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +919 ps (WC) and +1,543 ps (BC), hold +38.9 ps (WC) and +8.3 ps (BC), core 119,327 um2 | `make pnr`, `make pnr-timing` |
 | Equivalence of the routed 8-worker netlist to the RTL | proved | 23 of 23 unit jobs proved | `make equiv` |
 | Synthesized 8-worker netlist, one top-level test from unknown state | bit-exact, control outputs known after reset | bit-exact on the mix of K = 40, 1,024 and 6,144, every control output known | `make gls` |
