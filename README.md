@@ -127,7 +127,7 @@ figure was measured on the RTL of this release with the make target named.
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Synthesis, 32 workers, slow corner, 384 MHz | no negative slack | 910,449 cells, +11 ps with the layout estimate, +143.9 ps with ideal clocks | `make synth` |
 | Synthesis, 8 workers, slow corner, 384 MHz | no negative slack | 289,470 cells, +165 ps with the layout estimate, +107.1 ps with ideal clocks | `make synth-nw8` |
-| Layout, 8 workers, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +919 ps (WC) and +1,543 ps (BC), hold +38.9 ps (WC) and +8.3 ps (BC), core 119,327 um2 | `make pnr`, `make pnr-timing` |
+| Layout, 8 workers, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +558.8 ps (WC) and +1,390.3 ps (BC), hold +40.7 ps (WC) and +8.1 ps (BC), 322,049 cells, 103 macros, core 141,499 um2 | `make pnr`, `make pnr-timing` |
 | Equivalence of the routed 8-worker netlist to the RTL | proved | 23 of 23 unit jobs proved | `make equiv` |
 | Synthesized 8-worker netlist, one top-level test from unknown state | bit-exact, control outputs known after reset | bit-exact on the mix of K = 40, 1,024 and 6,144, every control output known | `make gls` |
 | Job order, formal | proved | unbounded (induction) at four workers | `make formal` |
@@ -176,7 +176,7 @@ simulated; the gate-level test runs on the synthesized netlist.
   some checks off. Before the top-level job is checked, 14 unit inputs that
   the layout left on floating nets, none of them read by its unit, are joined
   to the outputs that drive them in the RTL.
-- Hold slack at the fast corner is +8.3 ps. The timer skips some XOR and
+- Hold slack at the fast corner is +8.1 ps. The timer skips some XOR and
   XNOR arcs of the fast-corner cell library, and one maximum-slew violation
   is reported but not checked.
 - The gate-level test runs one short mix on one seed. The half-iteration
