@@ -467,7 +467,7 @@ named.
 | Quantization loss at 10% BLER, list 8, four points | 0.1 dB | 0.01 to 0.02 dB | `make polar-accuracy` |
 | Loss to exact CA-SCL at 10% BLER, A = 501 E = 1,024 and A = 200 E = 400 | 0.2 dB | 0.04 dB at both | `make polar-accuracy` |
 | RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make polar-test-top` (`accuracy40`) |
-| Synthesis, full size (L_MAX = 8, P = 32), slow corner, 384 MHz | no negative slack | 505,174 cells and 12 macros, +5 ps with the layout estimate, +122.0 ps with ideal clocks | `make polar-synth` |
+| Synthesis, full size (L_MAX = 8, P = 32), slow corner, 384 MHz | no negative slack | 505,955 cells and 12 macros, +5 ps with the layout estimate, +35.9 ps with ideal clocks | `make polar-synth` |
 | Line and branch coverage of the RTL | 90% | 100% of 1,542 lines and 518 branches after 4 listed exclusions, 49 of 49 plan cover points | `make polar-coverage` |
 | Job order and tags, leaf walk, stage pointers, active slots and survivors, output hold, formal at N_MAX = 32 | proved, or a stated depth that carries a whole job | unbounded by induction (list at L_MAX = 2 in CI and 4 in the full run) | `make polar-formal` |
 | Map buffer ownership in construct, traceback buffer, payload half, bank and map freed within their bounds, formal at N_MAX = 32 | proved | unbounded by induction (K + 2, ceil(A/64) and D cycles) | `make polar-formal` |
@@ -494,7 +494,7 @@ gate-level test have not been run yet.
   equivalence check of its routed netlist, the gate-level test and the reset
   check from an unknown state. The block is therefore not released.
 - Timing margin is small. The whole block meets 2,604 ps with +5 ps by the
-  layout estimate (synthesis trades spare time for area) and +122.0 ps with
+  layout estimate (synthesis trades spare time for area) and +35.9 ps with
   ideal clocks. pe alone, with a fifth of the period budgeted on each port,
   meets it with 0 ps and +2.2 ps. The latest path of the block runs from the
   list's survivor registers through the slot assignment into the partial sums.
