@@ -144,13 +144,17 @@ architecture, section 3.6, has the whole study.
 
 ### Release 1.0
 
-The following were run on the RTL of this release: `make ci` on a clean
-clone (lint, test, elab, coverage, formal-ci and mutants, 29 minutes on 8
-cores with other runs loading the machine), `make sweep`,
-`make accuracy`, `make synth`, `make synth-nw8`, `make pnr`,
-`make pnr-timing`, `make equiv`, `make gls` and `make formal`. The 32-worker
-build is synthesized and timed but not laid out, as the layout is specified
-at eight workers. The routed netlist is proved equivalent but not
+Release 1.0 now holds the acquired stream starts, the gated pass of the
+in-loop CRC, the header count at a soft reset and the soft-reset isolation.
+The following were run on the RTL of this release: `make ci` within
+`.ci/run` on a clean clone, `make accuracy`, `make accuracy-study`,
+`make synth`, `make synth-nw8`, `make pnr`, `make pnr-timing`, `make equiv`
+and `make gls`. `make sweep` was run on the new worker before the soft-reset
+changes, which do not touch the decoder's schedule. Of `make formal`, only
+the parts in `make ci` were run again (the K = 40 addressing proof and the
+unbounded ordering proof), because the addressing units are unchanged. The
+32-worker build is synthesized and timed but not laid out, as the layout is
+specified at eight workers. The routed netlist is proved equivalent but not
 simulated; the gate-level test runs on the synthesized netlist.
 
 ### Known issues
@@ -313,12 +317,14 @@ the table generator predicts from the pipeline's timing rules.
 
 ### Release 1.0
 
-The following were run on the RTL of this release: `make ldpc-ci` within
-`.ci/run` on a clean clone, `make ldpc-sweep`, `make ldpc-synth`,
+Release 1.0 now holds the job counts at a soft reset and the soft-reset
+isolation. The following were run on the RTL of this release:
+`make ldpc-ci` within `.ci/run` on a clean clone, `make ldpc-synth`,
 `make ldpc-synth-z96`, `make ldpc-pnr`, `make ldpc-pnr-timing`,
-`make ldpc-equiv`, `make ldpc-gls` and `make ldpc-formal`. `make ldpc-accuracy`
-was not run again, because the arithmetic is unchanged since it was measured
-(the 40 blocks of `accuracy40` stay bit-exact). The routed netlist is proved
+`make ldpc-equiv` and `make ldpc-gls`. `make ldpc-sweep`, `make ldpc-formal`
+beyond its CI part and `make ldpc-accuracy` were not run again, because the
+control, check-node and graph units and the arithmetic are unchanged since
+they were measured (the 40 blocks of `accuracy40` stay bit-exact). The routed netlist is proved
 equivalent but not simulated; the gate-level test runs on the synthesized
 netlist.
 
@@ -483,10 +489,12 @@ widths are in the architecture, section 5.
 ### What was run
 
 The following were run on the RTL of this landing: `make polar-ci` (in
-`.ci/run` on a clean clone), both unit-alone synthesis runs,
-`make polar-synth` and `make polar-accuracy`. Every task of
-`make polar-formal` was run and passed, though not as one run of the target. The layout at L_MAX = 4, its equivalence check and the
-gate-level test have not been run yet.
+`.ci/run` on a clean clone) and `make polar-synth`, and the order, bank,
+release and packer proofs of `make polar-formal`. The unit-alone synthesis
+runs, `make polar-accuracy` and the other tasks of `make polar-formal` were
+run on the RTL of the first landing, and the units they cover are unchanged
+since. The layout at L_MAX = 4, its equivalence check and the gate-level test
+have not been run yet.
 
 ### Known issues
 
