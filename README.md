@@ -13,8 +13,8 @@ turbo decoder's under Running below, the LDPC decoder's as `ldpc-ci` and the
 polar decoder's as `polar-ci`). The turbo decoder's addressing proof, which
 is single-threaded and the longest step, and the polar decoder's checks run
 beside the other checks, which run one after another. On a clean clone
-`.ci/run` of the three blocks took 1,855 seconds on 8 cores, and the polar
-decoder's checks ran for about 12.5 minutes of them. The tools
+`.ci/run` of the three blocks took 2,169 seconds on 8 cores, while layout
+runs loaded the same machine. The tools
 behind each step, and their versions, are listed in `tools/README.rst`, and
 their command lines live in `tools/`.
 
@@ -123,7 +123,7 @@ figure was measured on the RTL of this release with the make target named.
 | Input rate, K = 6,144 | one beat per cycle while an LLR buffer half is free, but for the waits of the interface specification, section 7.2 | 1.00 beat per cycle over the middle half of the job's beats | `make test-top` (`input_rate`) |
 | Log-MAP at K = 1,024, gap to floating-point Log-MAP at 10% BLER, 32 workers, five seed sets of 400 blocks per point | 0.2 dB on every set | 0.149 dB on the worst set, 0.117 dB on average (0.111, 0.111, 0.149, 0.120 and 0.096 dB) | `make accuracy` |
 | RTL against the model on 40 blocks of the accuracy run | bit-exact | bit-exact | `make test-top` (`accuracy40`) |
-| Line and branch coverage of the RTL | 90% | 100% of 2,392 lines and 672 branches after 2 listed exclusions, 45 of 45 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 100% of 2,525 lines and 720 branches after 2 listed exclusions, 45 of 45 cover points | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Synthesis, 32 workers, slow corner, 384 MHz | no negative slack | 910,449 cells, +11 ps with the layout estimate, +143.9 ps with ideal clocks | `make synth` |
 | Synthesis, 8 workers, slow corner, 384 MHz | no negative slack | 289,470 cells, +165 ps with the layout estimate, +107.1 ps with ideal clocks | `make synth-nw8` |
@@ -301,7 +301,7 @@ named.
 | Quantization loss at 10% BLER, default alpha 13 and beta 1 | 0.1 dB | 0.03 dB (base graph 1, Z = 384, M = 46), 0.04 dB (base graph 2, Z = 104, M = 42) | `make ldpc-accuracy` |
 | Loss against layered sum-product at 10% BLER | 0.3 dB at base graph 1 | 0.27 dB (base graph 2: 0.37 dB, reported) | `make ldpc-accuracy` |
 | RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make ldpc-test-top` (`accuracy40`) |
-| Line and branch coverage of the RTL | 90% | 100% of 1,556 lines, 99.6% of 500 branches after 6 listed exclusions, 50 of 50 plan cover points | `make ldpc-coverage` |
+| Line and branch coverage of the RTL | 90% | 100% of 1,554 lines, 99.6% of 500 branches after 6 listed exclusions, 50 of 50 plan cover points | `make ldpc-coverage` |
 | ctrl properties (scoreboard, pending bits, limits, edge order, speculative layer, job order and tags), formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | every property unbounded by induction but one, `f_good_iterations`, bounded at depth 33 (a whole job reaches egress at step 32) | `make ldpc-formal` |
 | cnu properties (V2C FIFO, record queue, write order), formal at Z_MAX = 4 | proved, or a stated depth that carries a whole job | every property unbounded by induction but one, `f_read_not_pending`, bounded at depth 34 (two iterations of the smallest graph from the first issue to the last write event) | `make ldpc-formal` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 29 killed, 1 waived as equivalent (M20) | `make ldpc-mutants` |
@@ -474,7 +474,7 @@ named.
 | Loss to exact CA-SCL at 10% BLER, A = 501 E = 1,024 and A = 200 E = 400 | 0.2 dB | 0.04 dB at both | `make polar-accuracy` |
 | RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make polar-test-top` (`accuracy40`) |
 | Synthesis, full size (L_MAX = 8, P = 32), slow corner, 384 MHz | no negative slack | 505,955 cells and 12 macros, +5 ps with the layout estimate, +35.9 ps with ideal clocks | `make polar-synth` |
-| Line and branch coverage of the RTL | 90% | 100% of 1,542 lines and 518 branches after 4 listed exclusions, 49 of 49 plan cover points | `make polar-coverage` |
+| Line and branch coverage of the RTL | 90% | 100% of 1,537 lines and 516 branches after 4 listed exclusions, 49 of 49 plan cover points | `make polar-coverage` |
 | Job order and tags, leaf walk, stage pointers, active slots and survivors, output hold, formal at N_MAX = 32 | proved, or a stated depth that carries a whole job | unbounded by induction (list at L_MAX = 2 in CI and 4 in the full run) | `make polar-formal` |
 | Map buffer ownership in construct, traceback buffer, payload half, bank and map freed within their bounds, formal at N_MAX = 32 | proved | unbounded by induction (K + 2, ceil(A/64) and D cycles) | `make polar-formal` |
 | Channel bank ownership, formal at N_MAX = 32 | proved, or a stated depth that carries a whole job | bounded at depth 24, several whole jobs | `make polar-formal` |
