@@ -177,7 +177,7 @@ simulated; the gate-level test runs on the synthesized netlist.
   checked in simulation only.
 - The equivalence jobs let an unknown value of the RTL match any value of
   the netlist and compare coarse cells, as the reference needs, which leaves
-  some checks off. Before the top-level job is checked, 14 unit inputs that
+  some checks off. Before the top-level job is checked, 44 unit inputs that
   the layout left on floating nets, none of them read by its unit, are joined
   to the outputs that drive them in the RTL.
 - Hold slack at the fast corner is +8.1 ps. The timer skips some XOR and
