@@ -74,19 +74,6 @@ module dzg_siso_start
   // Vector helpers
   // ===========================================================================
 
-  // normalize to state 0 and saturate to NII_W bits
-  function automatic nii_vec_t boundary_of(input sm_vec_t metric);
-    nii_vec_t               vec;
-    logic signed [SM_W-1:0] diff;
-    for (int s = 1; s < STATES; s++) begin
-      diff = $signed(metric[s] - metric[0]);
-      if (diff > SM_W'(NII_MAX)) vec[s] = NII_W'(NII_MAX);
-      else if (diff < SM_W'(NII_MIN)) vec[s] = NII_W'(NII_MIN);
-      else vec[s] = NII_W'(diff);
-    end
-    return vec;
-  endfunction
-
   function automatic norm_vec_t widen(input nii_vec_t vec);
     norm_vec_t norm;
     for (int s = 1; s < STATES; s++) begin
