@@ -408,8 +408,11 @@ the current one decodes.
 Output backpressure does not stall decoding until two decoded jobs wait for
 the output. Rejected jobs that wait for the output also fill the block. With
 ``m_axis_tready`` held low the block takes 18 rejected jobs and then holds
-``s_axis_tready`` low, with no decoded job waiting. With 1, 2 or 3 decoded jobs ahead it takes 16, 14 or 12 rejected
-jobs.
+``s_axis_tready`` low. Decoded jobs waiting for the output lower that number.
+Behind one decoded job of B beats (hard-bit beats and status beat) it takes
+18 - min(B, 6) rejected jobs. Each further decoded job ahead can lower the
+number again, down to none behind four decoded jobs, and the block always
+takes at least four jobs of any kind.
 
 7.3 Concurrent requests
 -----------------------
