@@ -592,11 +592,19 @@ Rejected and aborted jobs keep their place in that order.
 7.2 Throughput
 --------------
 
-The input port takes one beat per cycle while a half of the LLR buffer is
-free, with two exceptions. A job that loads while the previous job decodes
-waits one cycle at its fourth beat, so K = 6,144 takes its 2,308 beats in
-2,309 cycles. At odd W the input also waits about one cycle in 90 beats
-(K = 5,704). The input rate at other K is not specified further.
+The input port takes a header while a half of the LLR buffer is free. The
+job's LLRs are then written into that half one word of up to 16 LLRs per
+cycle: ceil(W / 16) words for each worker in each of the three streams, the
+last of them short when W is not a multiple of 16, and one word of tail LLRs.
+The port takes one beat per cycle while these writes keep up and holds
+``s_axis_tready`` low while they catch up. A job whose W is a multiple of 16
+has as many words as LLR beats and loads at one beat per cycle. Any other job
+has 3N ceil(W / 16) + 1 - ceil((3K + 12) / 16) more words than LLR beats,
+about 3N (16 - (W mod 16)) / 16, and waits about that many cycles while it
+loads. A job whose header follows the previous job's last beat at once also
+waits a few cycles near its start while the last words of that job are
+written: one cycle behind a job whose W is a multiple of 16, so two K = 6,144
+jobs take their 2,308 beats in 2,309 cycles.
 
 The next job loads while the current one decodes. Every job, a rejected one
 included, holds a hard-bit half until its status beat is sent, so output
