@@ -25,9 +25,11 @@ def read(path):
         raise SystemExit(f"FAIL: {error}")
 
 
-def wall_seconds(text):
-    found = WALL.findall(text)
-    return float(found[-1][0]) if found else None
+def wall_seconds(text, total=False):
+    found = [float(seconds) for seconds, _ in WALL.findall(text)]
+    if not found:
+        return None
+    return round(sum(found), 2) if total else found[-1]
 
 
 def main():
@@ -54,7 +56,7 @@ def main():
 
     for name, value in figures.items():
         print(f"{name:<24} {value}")
-    layout_wall = wall_seconds(read(args.layout_log)) if args.layout_log else None
+    layout_wall = wall_seconds(read(args.layout_log), total=True) if args.layout_log else None
     timing_wall = wall_seconds(text)
     print(f"{'layout_wall_s':<24} {layout_wall if layout_wall is not None else 'not found'}")
     print(f"{'timing_wall_s':<24} {timing_wall if timing_wall is not None else 'not found'}")

@@ -44,6 +44,7 @@ class Job:
     netlist_text: str
     parameters: dict = field(default_factory=dict)
     boxes: list = field(default_factory=list)
+    whole: bool = False
     cells: int = 0
     result: str = "not run"
     reason: str = ""
@@ -135,7 +136,7 @@ def reference(args, folder, top, parameters=None, blackboxes=()):
 
 def job_file(args, job):
     libs = ", ".join(f"'{lib}'" for lib in args.lib)
-    clock = args.top_clock if job.unit == "top" else args.unit_clock
+    clock = args.top_clock if job.unit == "top" or job.whole else args.unit_clock
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
@@ -152,6 +153,11 @@ def job_file(args, job):
         "report_json: 'report.json'",
         "log_file: 'eq.log'",
     ]
+    # The stages of synthesis are flat, so their job is the flat block. The
+    # control rule stops it on the reset synchronizer, whose flop finds no
+    # partner of its own there. The glue and unit jobs keep the rule.
+    if job.whole:
+        lines += ["hints: ['in/stages']", "control_rule: off"]
     return "\n".join(lines) + "\n"
 
 
@@ -177,6 +183,9 @@ def prove(args, job):
     try:
         if job.unit == "top":
             reference(args, folder, job.golden_top, blackboxes=job.boxes)
+        elif job.whole:
+            reference(args, folder, job.golden_top)
+            shutil.copytree(args.whole_stages, folder / "in" / "stages")
         else:
             reference(args, folder, job.golden_top, parameters=job.parameters)
         (folder / "in" / "net.v").write_text(job.netlist_text)
@@ -222,6 +231,7 @@ def plan(args):
     jobs = {}
     rename = {}
     problems = []
+    whole_cells = set()
     for cell, name in instances(top_text):
         if cell not in modules:
             continue
@@ -231,6 +241,9 @@ def plan(args):
             continue
         unit, parameters = boxes.get(box, (base_module(box), {}))
         rename[name] = box
+        if unit in args.whole_only:
+            whole_cells.add(cell)
+            continue
         key = (cell, box)
         if key in jobs:
             continue
@@ -252,12 +265,12 @@ def plan(args):
                         cells=count_cells(modules[cell], modules))
 
     # A unit that the netlist lost, or a module beside the units, is a failure
-    proved_units = {job.golden_top for job in jobs.values()}
+    proved_units = {job.golden_top for job in jobs.values()} | set(map(base_module, whole_cells))
     for unit in args.units:
         if unit not in proved_units:
             problems.append(f"unit {unit} is not a module of the netlist")
     covered = set()
-    for cell, _ in jobs:
+    for cell in [cell for cell, _ in jobs] + sorted(whole_cells):
         covered.update(module_closure(cell, modules))
     for name in modules:
         if name != args.top and name not in covered:
@@ -269,7 +282,14 @@ def plan(args):
         print(f"note: unread unit inputs on floating net {net} joined to {source}")
     glue.netlist_text = rename_instances(top_text, rename)
     glue.cells = count_cells(top_text, modules, nested=False)
-    return [glue] + sorted(jobs.values(), key=lambda job: job.unit), problems
+    planned = [glue] + sorted(jobs.values(), key=lambda job: job.unit)
+
+    # The whole block, guided by the stages of the synthesis run
+    if args.whole_stages:
+        planned.append(Job(name="whole", unit="whole block", golden_top=args.top,
+                           netlist_top=args.top, netlist_text=Path(args.netlist).read_text(),
+                           whole=True, cells=count_cells(modules[args.top], modules)))
+    return planned, problems
 
 
 def module_closure(name, modules):
@@ -437,11 +457,21 @@ def main():
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", nargs="*", help="run these jobs alone")
+    parser.add_argument("--whole-stages", help="stages of synthesis for a job of the whole block")
+    parser.add_argument("--whole-only", nargs="*", default=[],
+                        help="units proved only within the whole block's job")
     args = parser.parse_args()
+    if args.whole_only and not args.whole_stages:
+        parser.error("--whole-only needs --whole-stages")
 
     # The checker refuses paths through links
     args.build = Path(args.build).resolve()
     args.lib = [str(Path(lib).resolve()) for lib in args.lib]
+    if args.whole_stages:
+        args.whole_stages = Path(args.whole_stages).resolve()
+        if not (args.whole_stages / "ladder.txt").is_file():
+            print(f"FAIL: no synthesis stages in {args.whole_stages}")
+            return 2
     for tool in (SYNTH_BIN, EQUIV_BIN):
         if shutil.which(tool) is None:
             print(f"FAIL: {tool} not found")

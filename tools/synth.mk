@@ -48,9 +48,12 @@ SYN_RUN = rm -rf $(1) && mkdir -p $(1) && \
           $(PYTHON) $(SYN_CHECK) --block $(or $(6),tdec) $(1)/synth.log \
             $(if $(3),$(1)/$(or $(4),dzg_tdec)_flat.v,$(1)/$(or $(4),dzg_tdec).v)
 
-.PHONY: synth synth-nw8
+.PHONY: synth synth-nw32 synth-nw8
 
-synth:
+# every block at full size
+synth: synth-nw32 ldpc-synth polar-synth
+
+synth-nw32:
 	$(call SYN_RUN,$(SYN_BUILD)/nw32,$(RTL_F))
 
 synth-nw8:
@@ -80,10 +83,18 @@ POLAR_UNIT_SYN_SDC := syn/dzg_polar_unit_synth.sdc
 POLAR_UNIT_LIST = mkdir -p $(SYN_BUILD) && \
                   { echo rtl/dzg_polar_pkg.sv; ls $(2); } > $(SYN_BUILD)/polar-$(1).f
 
-.PHONY: polar-synth polar-synth-pe polar-synth-list
+# Units that the L_MAX = 4 netlist keeps apart, one equivalence job each
+POLAR_SYN_UNITS    := dzg_reset_sync dzg_polar_regs dzg_polar_ingress dzg_polar_chmem \
+                      dzg_polar_construct dzg_polar_sched dzg_polar_pe dzg_polar_psum \
+                      dzg_polar_list dzg_polar_egress
+
+.PHONY: polar-synth polar-synth-l4 polar-synth-pe polar-synth-list
 
 polar-synth:
 	$(call SYN_RUN,$(SYN_BUILD)/polar,$(POLAR_RTL_F),,dzg_polar,$(POLAR_SYN_SDC),polar)
+
+polar-synth-l4:
+	$(call SYN_RUN,$(SYN_BUILD)/polar-l4,$(POLAR_RTL_L4_F),$(POLAR_SYN_UNITS),dzg_polar,$(POLAR_SYN_SDC),polar)
 
 polar-synth-pe:
 	$(call POLAR_UNIT_LIST,pe,rtl/dzg_polar_pe*.sv)
@@ -94,8 +105,14 @@ polar-synth-list:
 	$(call SYN_RUN,$(SYN_BUILD)/polar-list,$(SYN_BUILD)/polar-list.f,,dzg_polar_list,$(POLAR_UNIT_SYN_SDC),polar_unit)
 
 # ---------------------------------------------------------------------------
-# Layout: NW = 8 and LDPC Z_MAX = 96 through the OpenROAD flow, both corners
+# Layout: turbo NW = 8, LDPC Z_MAX = 96 and polar L_MAX = 4 through the
+# OpenROAD flow, both corners
 # ---------------------------------------------------------------------------
+
+# Every block at its layout size: the layout, its routed timing and checks,
+# the equivalence of the routed netlist and the gate-level test
+.PHONY: pnr
+pnr: equiv gls ldpc-equiv ldpc-gls polar-equiv polar-gls
 
 PNR_HOME       ?= $(abspath $(SYN_BUILD)/pnr)
 PNR_NETLIST    ?= $(abspath $(SYN_BUILD)/nw8/dzg_tdec.v)
@@ -121,23 +138,43 @@ ldpc-pnr ldpc-pnr-timing: PNR_SDC      = syn/dzg_ldpc.sdc
 ldpc-pnr ldpc-pnr-timing: PNR_NICKNAME = dzg_ldpc_z96
 ldpc-pnr ldpc-pnr-timing: PNR_ROUTED   = $(LDPC_PNR_ROUTED)
 
+# Polar decoder at L_MAX = 4, likewise
+POLAR_PNR_HOME    ?= $(abspath $(SYN_BUILD)/polar-pnr)
+POLAR_PNR_NETLIST ?= $(abspath $(SYN_BUILD)/polar-l4/dzg_polar.v)
+POLAR_PNR_ROUTED   = $(POLAR_PNR_HOME)/dzg_polar_routed.v
+
+polar-pnr polar-pnr-timing: PNR_HOME     = $(POLAR_PNR_HOME)
+polar-pnr polar-pnr-timing: PNR_NETLIST  = $(POLAR_PNR_NETLIST)
+polar-pnr polar-pnr-timing: PNR_CONFIG   = syn/dzg_polar_config.mk
+polar-pnr polar-pnr-timing: PNR_SDC      = syn/dzg_polar.sdc
+polar-pnr polar-pnr-timing: PNR_NICKNAME = dzg_polar_l4
+polar-pnr polar-pnr-timing: PNR_ROUTED   = $(POLAR_PNR_ROUTED)
+
 # Settings of tools/pnr_hooks.tcl, ahead of every step that can change cells
 PNR_HOOK_STEPS  = FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO \
                   IO_PLACEMENT GLOBAL_PLACE RESIZE DETAIL_PLACE \
                   REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL
 PNR_HOOKS       = $(foreach step,$(PNR_HOOK_STEPS),PRE_$(step)_TCL=$(abspath tools/pnr_hooks.tcl))
 
-.PHONY: pnr pnr-timing ldpc-pnr ldpc-pnr-timing
+.PHONY: pnr-nw8 pnr-timing ldpc-pnr ldpc-pnr-timing polar-pnr polar-pnr-timing
+
+pnr-nw8: synth-nw8
+ldpc-pnr: ldpc-synth-z96
+polar-pnr: polar-synth-l4
+pnr-timing: pnr-nw8
+ldpc-pnr-timing: ldpc-pnr
+polar-pnr-timing: polar-pnr
 
 # The flow's netlist copy is kept (-o), or each call would start again from
-# the floorplan. New inputs clear the run, because -o would hide them.
-pnr ldpc-pnr:
+# the floorplan. New inputs clear the run, because -o would hide them. The
+# log gathers every call on the same inputs, so it holds the whole wall time.
+pnr-nw8 ldpc-pnr polar-pnr:
 	@command -v $(LAYOUT_BIN) > /dev/null || { echo "FAIL: $(LAYOUT_BIN) not found"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "FAIL: no netlist $(PNR_NETLIST)"; exit 1; }
 	mkdir -p $(PNR_HOME)
 	sha256sum $(PNR_INPUTS) > $(PNR_HOME)/inputs.new
 	cmp -s $(PNR_HOME)/inputs.new $(PNR_HOME)/inputs.sha256 || \
-	  rm -rf $(PNR_HOME)/results $(PNR_HOME)/logs $(PNR_HOME)/reports $(PNR_HOME)/objects
+	  rm -rf $(PNR_HOME)/results $(PNR_HOME)/logs $(PNR_HOME)/reports $(PNR_HOME)/objects $(PNR_HOME)/pnr.log
 	cd $(PNR_HOME) || exit 1; keep=""; \
 	  if [ -f $(PNR_RESULTS)/1_2_yosys.v ]; then \
 	    keep="-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc"; \
@@ -149,7 +186,7 @@ pnr ldpc-pnr:
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_BIN)) \
 	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  NUM_CORES=$(PNR_CORES) \
-	  $(PNR_TARGET) > $(PNR_HOME)/pnr.log 2>&1 || \
+	  $(PNR_TARGET) >> $(PNR_HOME)/pnr.log 2>&1 || \
 	  { tail -n 40 $(PNR_HOME)/pnr.log; echo "FAIL: layout stopped, see $(PNR_HOME)/pnr.log"; exit 1; }
 	mv $(PNR_HOME)/inputs.new $(PNR_HOME)/inputs.sha256
 	tail -n 1 $(PNR_HOME)/pnr.log
@@ -157,10 +194,10 @@ pnr ldpc-pnr:
 PNR_ROUTED      = $(PNR_HOME)/dzg_tdec_routed.v
 
 # Timing at both corners from extracted wires, DRC, opens and the routed netlist
-pnr-timing ldpc-pnr-timing:
-	@test -f $(PNR_RESULTS)/5_route.odb || { echo "FAIL: no routed layout, run make $(@:%-timing=%)"; exit 1; }
+pnr-timing ldpc-pnr-timing polar-pnr-timing:
+	@test -f $(PNR_RESULTS)/5_route.odb || { echo "FAIL: no routed layout"; exit 1; }
 	@sha256sum $(PNR_INPUTS) | cmp -s - $(PNR_HOME)/inputs.sha256 || \
-	  { echo "FAIL: the layout is older than its netlist or settings, run make $(@:%-timing=%)"; exit 1; }
+	  { echo "FAIL: the layout is older than its netlist or settings"; exit 1; }
 	rm -f $(PNR_HOME)/timing.log $(PNR_ROUTED)
 	cd $(PNR_HOME) && \
 	  RESULTS_DIR=$(PNR_RESULTS) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
@@ -181,13 +218,21 @@ EQ_JOBS       ?= 4
 EQ_THREADS    ?= 2
 EQ_ARGS       ?=
 
-# one run: netlist, build folder, file list, units, top
+# one run: netlist, build folder, file list, units, top, then any further
+# options of the script
 EQ_RUN = $(PYTHON) tools/equiv.py --netlist $(1) --build $(2) \
            --file-list $(3) --lib $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
            --units $(4) --top $(5) --budget $(EQ_WALL) --jobs $(EQ_JOBS) \
-           --threads $(EQ_THREADS) $(EQ_ARGS)
+           --threads $(EQ_THREADS) $(6) $(EQ_ARGS)
 
-.PHONY: equiv equiv-synth ldpc-equiv ldpc-equiv-synth
+.PHONY: equiv equiv-synth ldpc-equiv ldpc-equiv-synth polar-equiv polar-equiv-synth
+
+equiv: pnr-timing
+ldpc-equiv: ldpc-pnr-timing
+polar-equiv: polar-pnr-timing
+equiv-synth: synth-nw8
+ldpc-equiv-synth: ldpc-synth-z96
+polar-equiv-synth: polar-synth-l4
 
 # the routed netlist that make pnr-timing writes
 equiv:
@@ -202,3 +247,14 @@ ldpc-equiv:
 
 ldpc-equiv-synth:
 	$(call EQ_RUN,$(abspath $(SYN_BUILD)/ldpc-z96/dzg_ldpc.v),$(EQ_BUILD)/ldpc-synth,$(LDPC_RTL_Z96_F),$(LDPC_SYN_UNITS),dzg_ldpc)
+
+# Polar decoder at L_MAX = 4, routed by make polar-pnr-timing. The penalty
+# sums of pe stay open in a job of their own, so pe is proved within a job
+# of the whole block that the synthesis stages guide.
+POLAR_EQ_WHOLE = --whole-stages $(SYN_BUILD)/polar-l4/stages --whole-only dzg_polar_pe
+
+polar-equiv:
+	$(call EQ_RUN,$(POLAR_PNR_ROUTED),$(EQ_BUILD)/polar-routed,$(POLAR_RTL_L4_F),$(POLAR_SYN_UNITS),dzg_polar,$(POLAR_EQ_WHOLE))
+
+polar-equiv-synth:
+	$(call EQ_RUN,$(abspath $(SYN_BUILD)/polar-l4/dzg_polar.v),$(EQ_BUILD)/polar-synth,$(POLAR_RTL_L4_F),$(POLAR_SYN_UNITS),dzg_polar,$(POLAR_EQ_WHOLE))
