@@ -171,6 +171,22 @@ ldpc-gls: ldpc-synth-z96
 	  --top tb --files $(LDPC_GLS_FILES) --recipes dv/tests/ldpc_recipes.py --nw 96 \
 	  --known $(LDPC_KNOWN) --jobs $(JOBS) --timeout 3600 --sim '$(LDPC_GLS_TEMPLATE)'
 
+# Polar decoder at L_MAX = 4, likewise
+POLAR_GLS_BUILD    := $(BUILD)/polar-gls
+POLAR_GLS_NETLIST  := $(POLAR_GLS_BUILD)/dzg_polar_gates.v
+POLAR_GLS_FILES     = dv/polar/gls/gls.f,$(MACRO_F),$(POLAR_TB_F)
+POLAR_GLS_TEMPLATE  = $(call GLS_RUN,{top},{seed},{files} $(POLAR_GLS_NETLIST) +VECDIR={folder} +TEST={name})
+
+.PHONY: polar-gls
+
+polar-gls: polar-synth-l4
+	rm -rf $(POLAR_GLS_BUILD) && mkdir -p $(POLAR_GLS_BUILD)
+	sed 's/^module dzg_polar(/module dzg_polar_gates(/' $(SYN_BUILD)/polar-l4/dzg_polar.v > $(POLAR_GLS_NETLIST)
+	grep -q '^module dzg_polar_gates(' $(POLAR_GLS_NETLIST)
+	$(PYTHON) dv/run_tests.py --list dv/polar/gls/tests.txt --build $(POLAR_GLS_BUILD) \
+	  --top tb --files $(POLAR_GLS_FILES) --recipes dv/tests/polar_recipes.py --nw 4 \
+	  --known $(POLAR_KNOWN) --jobs $(JOBS) --timeout 3600 --sim '$(POLAR_GLS_TEMPLATE)'
+
 # =============================================================================
 # Model
 # =============================================================================

@@ -35,14 +35,16 @@ module dzg_gls_reset_checker #(
   wire [8:0] controls = {held_low, m_axis_tlast, m_axis_tuser};
 
   bit reset_seen;
+  bit low_at_last_sample;
   int unsigned edges_released;
   longint unsigned reset_cycles;
   longint unsigned released_cycles;
 
   initial begin
-    reset_seen      = 1'b0;
-    reset_cycles    = 0;
-    released_cycles = 0;
+    reset_seen         = 1'b0;
+    low_at_last_sample = 1'b0;
+    reset_cycles       = 0;
+    released_cycles    = 0;
   end
 
   always @(negedge aresetn) reset_seen = 1'b1;
@@ -60,14 +62,20 @@ module dzg_gls_reset_checker #(
   // Checks
   // ===========================================================================
 
-  // Sampled mid-cycle, once the zero-delay netlist has settled
+  // Sampled mid-cycle, once the zero-delay netlist has settled. A reset
+  // that asserts at a sampling edge is first checked at the next one,
+  // because the shell's output delay still shows the state before it.
   always @(negedge aclk) begin
-    if (reset_seen && (!aresetn || (edges_released < SYNC_STAGES))) begin
+    if (reset_seen && !aresetn && !low_at_last_sample) begin
+      low_at_last_sample = 1'b1;
+    end else if (reset_seen && (!aresetn || (edges_released < SYNC_STAGES))) begin
+      low_at_last_sample = !aresetn;
       reset_cycles++;
       a_low_in_reset :
       assert (!$isunknown(held_low) && (held_low == '0))
       else dzg_tb_pkg::report_error($sformatf("reset_checker: outputs %b in reset", held_low));
     end else if (reset_seen) begin
+      low_at_last_sample = 1'b0;
       released_cycles++;
       a_known :
       assert (!$isunknown(controls))

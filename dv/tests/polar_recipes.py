@@ -985,6 +985,66 @@ COMMANDS.update({
 
 
 # =============================================================================
+# Gate-level simulation
+# =============================================================================
+
+def gls_mix(draw):
+    """Both CRCs, every rate-matching mode, N from 32 to 1,024 and lists of
+    one to four, for the gate-level run of the L_MAX = 4 build."""
+    if draw.l_max != 4:
+        raise SystemExit("gls_mix is drawn for L_MAX = 4, not %d" % draw.l_max)
+    jobs = [job(draw, 19, 64, 4),                                            # CRC6 and PC bits, E = N
+            job(draw, 501, 1024, 2),                                         # N = 1,024 behind a short job
+            job(draw, 12, 31, 1),                                            # N = 32, shortening
+            job(draw, 16, 240, 4, snr=None),                                 # n_PC^wm = 1, puncturing
+            header_job(draw, 12, 32, 8),                                     # list above L_MAX
+            job_with(draw, lambda r: not r.crc_pass, 19, 64, 2, snr=-8.0),   # CRC failure
+            job(draw, 40, 700, 4),                                           # repetition, E > N
+            job(draw, 30, 100, 1),                                           # CRC11, puncturing
+            job_with(draw, lambda r: r.crc_pass and r.rank > 0, 12, 32, 4, snr=-3.0),
+            job(draw, 200, 400, 2),                                          # N = 512, shortening
+            job(draw, 40, 200, 2, extra=-1),                                 # tlast a beat early
+            job_with(draw, lambda r: not r.crc_pass, 100, 256, 4,
+                     snr=working_snr(100, 256) - 3.0),                       # CRC11 failure
+            job(draw, 19, 64, 4, extra=1),                                   # no tlast on the last beat
+            job(draw, 1012, 1023, 4, snr=8.0),                               # largest A, 17 beats out
+            small_job(draw), small_job(draw), small_job(draw)]
+    codes = [nr_polar.derive(j.a, j.e) for j in jobs if j.result.err == 0]
+    if {p.mode for p in codes} != {nr_polar.REPETITION, nr_polar.PUNCTURING, nr_polar.SHORTENING} or \
+            {p.size for p in codes} != {32, 64, 128, 256, 512, 1024} or \
+            {j.lst for j in jobs if j.result.err == 0} != {1, 2, 4}:
+        raise SystemExit("gls_mix lacks a mode, a code length or a list size")
+    return jobs
+
+
+def gls_mix_commands():
+    # reset values first, then reads while a job decodes
+    lines = [read("pre", name, value) for name, value in RESET_VALUES.items()]
+    lines += [write("pre", "CTRL", 0xFFFFFFFC), read("pre", "CTRL", 0),
+              write("pre", 0x02C, 0xFFFFFFFF, resp=SLVERR), read("pre", 0x02C, 0, resp=SLVERR),
+              command("d200", "A", mask=PHASE_DECODING),
+              read("c0", "ID", RESET_VALUES["ID"]),
+              read("c0", "CONFIG", "@config"),
+              read("c0", "STATUS", 0x1, mask=0x3),
+              read("c0", 0x100, 0, resp=SLVERR)]
+
+    # the error bits of the rejected jobs cleared, and the counters
+    lines += [read("post", "ERR_STATUS", 0x68),
+              write("post", "ERR_STATUS", 0xFFFFFFFF),
+              read("post", "ERR_STATUS", 0),
+              write("post", "CTRL", 0x2),
+              read("post", "JOBS_IN", 0),
+              read("post", "JOBS_OUT", 0),
+              read("post", "JOBS_ERR", 0),
+              read("post", "CRC_FAILS", 0)]
+    return lines
+
+
+RECIPES["gls_mix"] = gls_mix
+COMMANDS["gls_mix"] = gls_mix_commands
+
+
+# =============================================================================
 # Command line
 # =============================================================================
 

@@ -1277,7 +1277,13 @@ module tb;
   function automatic ports_t sample_ports();
     ports_t now;
     now.aresetn = aresetn;
+    // The netlist keeps no datapath reset net by name, so the gate-level
+    // run leaves it unknown and refuses the isolation sweep that reads it.
+`ifdef DZG_POLAR_GLS
+    now.rst_n   = 1'bx;
+`else
     now.rst_n   = u_dut.rst_n;
+`endif
     now.s_ready = s_axis_tready;
     now.m_valid = m_axis_tvalid;
     now.m_ready = m_axis_tready;
@@ -1483,6 +1489,9 @@ module tb;
   // be presented and a swept number of cycles more. Every fall of the
   // datapath reset is checked above.
   task automatic isolation_sweep(input int unsigned resets, input string where);
+`ifdef DZG_POLAR_GLS
+    finish_test({where, ": no datapath reset net in the netlist for the isolation sweep"});
+`else
     datapath_falls = 0;
     ready_at_fall  = 0;
     loads_at_fall  = 0;
@@ -1519,6 +1528,7 @@ module tb;
       dzg_tb_pkg::report_error($sformatf("%s: datapath reset fell %0d times for %0d soft resets", where,
                                          datapath_falls, resets));
     end
+`endif
   endtask
 
   // ===========================================================================
