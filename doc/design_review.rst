@@ -104,7 +104,7 @@ The following table lists the findings.
      - LLR and NII lanes below 4,096 bits would be built as flops.
      - serious
      - The RAM wrappers instantiate platform macros explicitly.
-     - ``make synth`` report check
+     - ``make synth-nw32`` report check
    * - 12
      - K = 1,088 with CRC early stop: the first window has one step, so D2's
        first hard bits are due about 15 cycles into D2, before a combine of

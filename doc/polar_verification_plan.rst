@@ -319,3 +319,79 @@ cycle it can (M03, M26, M27). Two were proved equivalent from reset with the
 proofs of ``dv/mutants/proofs.txt`` (M11, M22). One is waived as equivalent
 with its reason in the table (M23), and the sched checker asserts the premise
 of that reason in every cycle of every test.
+
+7. Gate-level simulation and equivalence
+========================================
+
+The synthesized L_MAX = 4 netlist runs one top-level test, ``gls_mix``, in
+``make polar-gls``. The netlist takes the place of dzg_polar inside a shell
+in ``dv/polar/gls``, which delays its outputs by 100 ps because the cell
+models have no delay. Every cell starts at X, with no random initial state.
+The reset checker of the other two blocks' gate-level runs requires the
+control outputs of the reset rule in the interface specification to be low
+during reset and for two cycles after it, and every control output to be
+known from then on. The unit checkers are not bound, because their nets are
+gone from the netlist. The testbench reads no net inside the netlist, and
+the soft-reset isolation sweep, which needs the datapath reset net, ends
+with a failure if it is asked for in this build.
+
+The recipe holds 17 jobs with lists of 1, 2 and 4, each checked bit-exact
+against the model with its rank, metric and CRC verdict. They cover the
+items in the following table.
+
+==========================  =================================================
+Item                        Jobs
+==========================  =================================================
+CRC6 with PC bits, CRC11    A = 19 E = 64 (n_PC^wm = 0), A = 16 E = 240
+                            (n_PC^wm = 1), A = 30 E = 100, A = 100 E = 256
+Rate matching               Repetition (A = 40 E = 700), puncturing,
+                            shortening (A = 12 E = 31, A = 200 E = 400)
+Code lengths                N = 32 to 1,024, with A = 501 E = 1,024 and
+                            A = 1,012 E = 1,023
+CRC verdict and rank        A failure on each CRC, a pass on a path of rank
+                            above 0
+Rejected jobs               A list of 8, above L_MAX, a tlast one beat early
+                            and a missing tlast
+Registers                   Reset values, reserved and unmapped offsets,
+                            CONFIG and STATUS while a job decodes, error
+                            status and counters cleared at the end
+==========================  =================================================
+
+``make polar-gls`` passed with 311 input beats, 57 output beats and 38
+register checks, no mismatch, in 11,357 cycles, the same count as the RTL
+of the L_MAX = 4 build gives for this test. The reset checker saw 8 cycles
+in reset and 11,348 after release. Copies of the netlist with one output
+inverter changed to a buffer, one inverter of the list unit changed, and the
+reset of the ``s_axil_bvalid`` flop tied off each failed the test.
+
+``make polar-equiv`` proves the routed netlist equal to the RTL of the
+L_MAX = 4 build, and ``make polar-equiv-synth`` the synthesized one, with
+one job for each unit but pe, one for the top's own logic and one for the
+whole block. The whole-block job reads the stages that synthesis wrote as
+hints, and it covers pe, whose penalty sums stay open in a job of their
+own. It runs with the checker's control rule off, which the other jobs keep
+(tools README, section 5). The following table gives the jobs of
+``make polar-equiv`` on the routed netlist of the present RTL, run with four
+jobs of two threads at once. The layout gives the two reset synchronizers
+modules of their own, and each has its own job.
+
+=======================================  ========  ======  =======
+Job                                      Cells     Result  Seconds
+=======================================  ========  ======  =======
+top                                      1,693     proved  1
+dzg_polar_chmem                          40,037    proved  16
+dzg_polar_construct                      46,056    proved  22
+dzg_polar_egress                         17,822    proved  5
+dzg_polar_ingress                        5,851     proved  9
+dzg_polar_list                           3,753     proved  2
+dzg_polar_psum                           40,032    proved  8
+dzg_polar_regs                           1,930     proved  1
+dzg_polar_sched                          955       proved  1
+dzg_reset_sync                           10        proved  1
+dzg_reset_sync (soft reset copy)         15        proved  1
+whole block                              305,540   proved  240
+=======================================  ========  ======  =======
+
+Before the top's job is checked, five unit inputs that the layout left on
+floating nets, none of them read by its unit, are joined to the outputs that
+drive them in the RTL.

@@ -423,15 +423,20 @@ module with the ports of its RTL. It fails when the clock is missed by the
 layout estimate, or when a memory of the LLR buffer, extrinsic memory, NII
 store or alpha LIFO is not built from macros.
 
-``make pnr`` places and routes that netlist at the slow (WC) and fast (BC)
-corners with the unit modules and their ports kept. It starts again from the
-netlist when the netlist, the layout settings or the constraints change.
+``make pnr-nw8`` places and routes that netlist at the slow (WC) and fast
+(BC) corners with the unit modules and their ports kept. It starts again from
+the netlist when the netlist, the layout settings or the constraints change.
 
 ``make pnr-timing`` times the routed design at both corners on extracted
 wires, with the separate minimum and maximum port delays of the constraints.
 It fails on any router DRC violation, unrouted net or open wire, and on
 negative setup or hold slack at either corner. It also writes the routed
 netlist for the equivalence check.
+
+Each of these targets first runs the ones before it, so ``make equiv`` alone
+synthesizes, lays out and times the build. ``make pnr`` runs ``make equiv``
+and ``make gls`` of this block and the same runs of the LDPC and polar
+decoders, and fails at the first check that is not met.
 
 ``make equiv`` proves the routed netlist equal to the RTL with one
 equivalence job for each unit and parameter set and one for the top's own
@@ -456,9 +461,10 @@ Run                         Scope
 ``make accuracy``           The accuracy target on five seed sets, 400 blocks
                             per point
 ``make formal``             Every addressing and ordering task of section 5
-``make synth``              Synthesis and timing at 32 workers
+``make synth-nw32``         Synthesis and timing at 32 workers
 ``make synth-nw8``          Synthesis and timing at 8 workers
-``make pnr-timing``         Layout at 8 workers (``make pnr``), both corners
+``make pnr-timing``         Layout at 8 workers (``make pnr-nw8``), both
+                            corners
 ``make equiv``              The routed 8-worker netlist against the RTL
 ``make gls``                The synthesized 8-worker netlist, from unknown state
 ==========================  ===================================================

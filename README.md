@@ -17,6 +17,18 @@ beside the other checks, which run one after another. On a clean clone
 behind each step, and their versions, are listed in `tools/README.rst`, and
 their command lines live in `tools/`.
 
+Synthesis and layout run outside CI. `make synth` synthesizes every block at
+full size and times it at the slow corner. `make pnr` takes every block
+through layout sign-off at a reduced size, because each block at full size
+is far beyond 40,000 cells: the turbo decoder at 8 workers, the LDPC decoder
+at Z_MAX = 96 and the polar decoder at L_MAX = 4. Each is laid out whole,
+with every one of its units, from one flow settings file and one SDC of its
+own in `syn/`. For each block `make pnr` synthesizes the layout size, lays
+it out, times the routed layout at the WC and BC corners with its routing
+and DRC checks, proves the routed netlist equal to the RTL and runs the
+gate-level test, and it fails at the first check that is not met. The
+figures are in each block's table below and in `tools/README.rst`.
+
 ## Turbo decoder
 
 `dzg_tdec` is an LTE turbo decoder for code blocks of 40 to 6,144 bits.
@@ -105,8 +117,8 @@ runs a subset of `test-top` or `test-units`.
 | `make formal` | All addressing and ordering proofs |
 | `make accuracy` | The accuracy target of the reference model on five seed sets |
 | `make accuracy-study` | The boundary schedule study of the architecture, section 3.6 |
-| `make synth`, `make synth-nw8` | Synthesis and timing of the 32- and 8-worker builds |
-| `make pnr`, `make pnr-timing` | Layout of the 8-worker build and its routed timing at both corners |
+| `make synth-nw32`, `make synth-nw8` | Synthesis and timing of the 32- and 8-worker builds |
+| `make pnr-nw8`, `make pnr-timing` | Layout of the 8-worker build and its routed timing and checks at both corners |
 | `make equiv` | Equivalence of the routed 8-worker netlist to the RTL, unit by unit |
 | `make gls` | A top-level test and a reset check on the synthesized 8-worker netlist |
 
@@ -124,9 +136,9 @@ figure was measured on the RTL of this release with the make target named.
 | RTL against the model on 40 blocks of the accuracy run | bit-exact | bit-exact | `make test-top` (`accuracy40`) |
 | Line and branch coverage of the RTL | 90% | 100% of 2,525 lines and 720 branches after 2 listed exclusions, 45 of 45 cover points | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most 2 of 30 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Synthesis, 32 workers, slow corner, 384 MHz | no negative slack | 910,449 cells, +11 ps with the layout estimate, +143.9 ps with ideal clocks | `make synth` |
+| Synthesis, 32 workers, slow corner, 384 MHz | no negative slack | 910,449 cells, +11 ps with the layout estimate, +143.9 ps with ideal clocks | `make synth-nw32` |
 | Synthesis, 8 workers, slow corner, 384 MHz | no negative slack | 289,470 cells, +165 ps with the layout estimate, +107.1 ps with ideal clocks | `make synth-nw8` |
-| Layout, 8 workers, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +558.8 ps (WC) and +1,390.3 ps (BC), hold +40.7 ps (WC) and +8.1 ps (BC), 322,049 cells, 103 macros, core 141,499 um2 | `make pnr`, `make pnr-timing` |
+| Layout, 8 workers, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +558.8 ps (WC) and +1,390.3 ps (BC), hold +40.7 ps (WC) and +8.1 ps (BC), 322,049 cells, 103 macros, core 141,499 um2 | `make pnr-nw8`, `make pnr-timing` |
 | Equivalence of the routed 8-worker netlist to the RTL | proved | 23 of 23 unit jobs proved | `make equiv` |
 | Synthesized 8-worker netlist, one top-level test from unknown state | bit-exact, control outputs known after reset | bit-exact on the mix of K = 40, 1,024 and 6,144, every control output known | `make gls` |
 | Job order, formal | proved | unbounded (induction) at four workers | `make formal` |
@@ -280,7 +292,7 @@ targets run outside CI. `ONLY="name ..."` runs a subset of `ldpc-test-top` or
 | `make ldpc-formal` | Every control and check-node proof, the deep bounded runs and the cover of a whole job |
 | `make ldpc-accuracy` | The accuracy study of the reference model |
 | `make ldpc-synth`, `make ldpc-synth-z96` | Synthesis and timing at Z_MAX = 384 and 96 |
-| `make ldpc-pnr`, `make ldpc-pnr-timing` | Layout at Z_MAX = 96 and its routed timing at both corners |
+| `make ldpc-pnr`, `make ldpc-pnr-timing` | Layout at Z_MAX = 96 and its routed timing and checks at both corners |
 | `make ldpc-equiv`, `make ldpc-equiv-synth` | Equivalence of the routed (or synthesized) Z_MAX = 96 netlist to the RTL, unit by unit |
 | `make ldpc-gls` | A top-level test and a reset check on the synthesized Z_MAX = 96 netlist |
 
@@ -377,9 +389,10 @@ discontinuous transmission.
 
 The block is built and tested end to end at its final microarchitecture, and
 the throughput, latency, input-rate and accuracy targets are met. The layout
-at L_MAX = 4, its equivalence check and the gate-level test are not yet run,
-and the block has not been released. The measured results and the known
-issues follow.
+at L_MAX = 4 meets the clock at both corners, its routed netlist is proved
+equal to the RTL, and the synthesized netlist passes the gate-level test. No
+data corruption or hang is known. The measured results and the known issues
+follow.
 
 ```
             header, LLRs                 descriptors
@@ -453,8 +466,11 @@ of `polar-test-top` or `polar-test-units`.
 | `make polar-formal-ci`, `make polar-formal` | The proofs of the verification plan, section 5 |
 | `make polar-mutants` | The 30 mutants of `dv/mutants/polar_mutants.csv` against their tests |
 | `make polar-accuracy` | The accuracy study of the reference model |
-| `make polar-synth` | Synthesis and timing at full size |
+| `make polar-synth`, `make polar-synth-l4` | Synthesis and timing at full size and at L_MAX = 4 |
 | `make polar-synth-pe`, `make polar-synth-list` | Synthesis of the pe and list units alone |
+| `make polar-pnr`, `make polar-pnr-timing` | Layout at L_MAX = 4 and its routed timing and checks at both corners |
+| `make polar-equiv`, `make polar-equiv-synth` | Equivalence of the routed (or synthesized) L_MAX = 4 netlist to the RTL |
+| `make polar-gls` | A top-level test and a reset check on the synthesized L_MAX = 4 netlist |
 
 ### Measured results
 
@@ -473,6 +489,10 @@ named.
 | Loss to exact CA-SCL at 10% BLER, A = 501 E = 1,024 and A = 200 E = 400 | 0.2 dB | 0.04 dB at both | `make polar-accuracy` |
 | RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make polar-test-top` (`accuracy40`) |
 | Synthesis, full size (L_MAX = 8, P = 32), slow corner, 384 MHz | no negative slack | 505,955 cells and 12 macros, +5 ps with the layout estimate, +35.9 ps with ideal clocks | `make polar-synth` |
+| Synthesis, L_MAX = 4 (units kept apart), slow corner, 384 MHz | no negative slack | 278,019 cells and 12 macros, +520 ps with the layout estimate, -142.7 ps with ideal clocks before the layout's buffering | `make polar-synth-l4` |
+| Layout, L_MAX = 4, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +195.0 ps (WC) and +1,176.8 ps (BC), hold +47.5 ps (WC) and +11.5 ps (BC); 305,540 cells, 12 macros, core 87,665 um2 | `make polar-pnr`, `make polar-pnr-timing` |
+| Equivalence of the routed L_MAX = 4 netlist to the RTL | proved | 12 of 12 jobs proved: the glue, every unit but pe, and the whole block, which covers pe |  `make polar-equiv` |
+| Synthesized L_MAX = 4 netlist, one top-level test from unknown state | bit-exact, control outputs known after reset | bit-exact on 17 jobs of both CRCs, every rate-matching mode, N = 32 to 1,024 and lists of 1, 2 and 4, with three rejected jobs and register traffic; every control output known | `make polar-gls` |
 | Line and branch coverage of the RTL | 90% | 100% of 1,537 lines and 516 branches after 4 listed exclusions, 49 of 49 plan cover points | `make polar-coverage` |
 | Job order and tags, leaf walk, stage pointers, active slots and survivors, output hold, formal at N_MAX = 32 | proved, or a stated depth that carries a whole job | unbounded by induction (list at L_MAX = 2 in CI and 4 in the full run) | `make polar-formal` |
 | Map buffer ownership in construct, traceback buffer, payload half, bank and map freed within their bounds, formal at N_MAX = 32 | proved | unbounded by induction (K + 2, ceil(A/64) and D cycles) | `make polar-formal` |
@@ -488,21 +508,27 @@ widths are in the architecture, section 5.
 ### What was run
 
 The following were run on the RTL of this landing: `make polar-ci` (in
-`.ci/run` on a clean clone) and `make polar-synth`, and the order, bank,
+`.ci/run` on a clean clone), `make polar-synth`, `make polar-synth-l4`,
+`make polar-pnr`, `make polar-pnr-timing`, `make polar-equiv` and
+`make polar-gls` (within `make pnr` on a clean clone), and the order, bank,
 release and packer proofs of `make polar-formal`. The unit-alone synthesis
 runs, `make polar-accuracy` and the other tasks of `make polar-formal` were
 run on the RTL of the first landing, and the units they cover are unchanged
-since. The layout at L_MAX = 4, its equivalence check and the gate-level test
-have not been run yet.
+since. The full size is synthesized and timed but not laid out; the layout
+is built at L_MAX = 4. The routed netlist is proved equivalent but not
+simulated; the gate-level test runs on the synthesized netlist.
 
 ### Known issues
 
-- Not yet built or run: the layout at L_MAX = 4 (`rtl/dzg_polar_l4.f`), the
-  equivalence check of its routed netlist, the gate-level test and the reset
-  check from an unknown state. The block is therefore not released.
-- Timing margin is small. The whole block meets 2,604 ps with +5 ps by the
-  layout estimate (synthesis trades spare time for area) and +35.9 ps with
-  ideal clocks. pe alone, with a fifth of the period budgeted on each port,
+- pe has no equivalence job of its own. Its 32-term penalty sums stay open
+  there after the budget of 1,800 s, so pe is proved within one job of the
+  whole block that the synthesis stages guide, and that job runs with the
+  checker's control rule off. The other units and the top's glue are proved
+  in their own jobs with the rule on. The tools README, section 5, gives
+  the reasons.
+- Timing margin is small at full size. The whole block meets 2,604 ps with
+  +5 ps by the layout estimate (synthesis trades spare time for area) and
+  +35.9 ps with ideal clocks. pe alone, with a fifth of the period budgeted on each port,
   meets it with 0 ps and +2.2 ps. The latest path of the block runs from the
   list's survivor registers through the slot assignment into the partial sums.
 - The coverage run in Verilator builds neither the bound checkers nor the
