@@ -10,6 +10,7 @@ from pathlib import Path
 
 FIGURE = re.compile(r"^figure (\S+)\s+(\S+)\s*$", re.M)
 WALL = re.compile(r"^wall ([\d.]+) s, peak (\d+) KiB", re.M)
+ELAPSED = re.compile(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec", re.M)
 PORT_DELAY = re.compile(r"^set_(input|output)_delay\b.*?-(min|max)\b", re.M)
 
 CORNERS = ("WC", "BC")
@@ -25,17 +26,30 @@ def read(path):
         raise SystemExit(f"FAIL: {error}")
 
 
-def wall_seconds(text, total=False):
-    found = [float(seconds) for seconds, _ in WALL.findall(text)]
-    if not found:
-        return None
-    return round(sum(found), 2) if total else found[-1]
+def wall_seconds(text):
+    found = WALL.findall(text)
+    return float(found[-1][0]) if found else None
+
+
+def stage_seconds(folder):
+    """Sum of the elapsed times that the flow's stage logs report, which a
+    call with nothing left to do does not change."""
+    total = 0.0
+    found = False
+    for log in sorted(Path(folder).glob("*.log")):
+        for elapsed in ELAPSED.findall(log.read_text(errors="replace")):
+            seconds = 0.0
+            for part in elapsed.split(":"):
+                seconds = seconds * 60 + float(part)
+            total += seconds
+            found = True
+    return round(total, 1) if found else None
 
 
 def main():
     parser = argparse.ArgumentParser(description="Check the routed layout figures.")
     parser.add_argument("timing_log")
-    parser.add_argument("--layout-log")
+    parser.add_argument("--stage-logs", help="the flow's log folder of the layout")
     parser.add_argument("--sdc", help="the routed constraints")
     args = parser.parse_args()
 
@@ -56,7 +70,7 @@ def main():
 
     for name, value in figures.items():
         print(f"{name:<24} {value}")
-    layout_wall = wall_seconds(read(args.layout_log), total=True) if args.layout_log else None
+    layout_wall = stage_seconds(args.stage_logs) if args.stage_logs else None
     timing_wall = wall_seconds(text)
     print(f"{'layout_wall_s':<24} {layout_wall if layout_wall is not None else 'not found'}")
     print(f"{'timing_wall_s':<24} {timing_wall if timing_wall is not None else 'not found'}")

@@ -487,8 +487,14 @@ def main():
         print(f"FAIL: {error}")
         return 2
     if args.only:
-        jobs = [job for job in jobs if job.name in args.only or job.golden_top in args.only
-                or job.unit in args.only]
+        wanted = set(args.only)
+        if wanted & set(args.whole_only):
+            wanted.add("whole")
+        jobs = [job for job in jobs if job.name in wanted or job.golden_top in wanted
+                or job.unit in wanted]
+        if not jobs:
+            print(f"FAIL: no job matches {' '.join(args.only)}")
+            return 2
 
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -166,15 +166,14 @@ ldpc-pnr-timing: ldpc-pnr
 polar-pnr-timing: polar-pnr
 
 # The flow's netlist copy is kept (-o), or each call would start again from
-# the floorplan. New inputs clear the run, because -o would hide them. The
-# log gathers every call on the same inputs, so it holds the whole wall time.
+# the floorplan. New inputs clear the run, because -o would hide them.
 pnr-nw8 ldpc-pnr polar-pnr:
 	@command -v $(LAYOUT_BIN) > /dev/null || { echo "FAIL: $(LAYOUT_BIN) not found"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "FAIL: no netlist $(PNR_NETLIST)"; exit 1; }
 	mkdir -p $(PNR_HOME)
 	sha256sum $(PNR_INPUTS) > $(PNR_HOME)/inputs.new
 	cmp -s $(PNR_HOME)/inputs.new $(PNR_HOME)/inputs.sha256 || \
-	  rm -rf $(PNR_HOME)/results $(PNR_HOME)/logs $(PNR_HOME)/reports $(PNR_HOME)/objects $(PNR_HOME)/pnr.log
+	  rm -rf $(PNR_HOME)/results $(PNR_HOME)/logs $(PNR_HOME)/reports $(PNR_HOME)/objects
 	cd $(PNR_HOME) || exit 1; keep=""; \
 	  if [ -f $(PNR_RESULTS)/1_2_yosys.v ]; then \
 	    keep="-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc"; \
@@ -186,7 +185,7 @@ pnr-nw8 ldpc-pnr polar-pnr:
 	  OPENROAD_EXE=$$(command -v $(LAYOUT_BIN)) \
 	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  NUM_CORES=$(PNR_CORES) \
-	  $(PNR_TARGET) >> $(PNR_HOME)/pnr.log 2>&1 || \
+	  $(PNR_TARGET) > $(PNR_HOME)/pnr.log 2>&1 || \
 	  { tail -n 40 $(PNR_HOME)/pnr.log; echo "FAIL: layout stopped, see $(PNR_HOME)/pnr.log"; exit 1; }
 	mv $(PNR_HOME)/inputs.new $(PNR_HOME)/inputs.sha256
 	tail -n 1 $(PNR_HOME)/pnr.log
@@ -205,7 +204,7 @@ pnr-timing ldpc-pnr-timing polar-pnr-timing:
 	  /usr/bin/time -f 'wall %e s, peak %M KiB' \
 	  $(LAYOUT_BIN) -exit $(abspath tools/pnr_timing.tcl) > $(PNR_HOME)/timing.log 2>&1 || \
 	  { tail -n 20 $(PNR_HOME)/timing.log; echo "FAIL: timing run stopped"; exit 1; }
-	$(PYTHON) tools/check_pnr.py $(PNR_HOME)/timing.log --layout-log $(PNR_HOME)/pnr.log \
+	$(PYTHON) tools/check_pnr.py $(PNR_HOME)/timing.log --stage-logs $(PNR_HOME)/logs/asap7/$(PNR_NICKNAME)/base \
 	  --sdc $(PNR_RESULTS)/5_route.sdc
 
 # ---------------------------------------------------------------------------
