@@ -3,7 +3,8 @@
 // =============================================================================
 
 module dzg_gls_reset_checker #(
-    parameter int SYNC_STAGES = 2
+    parameter int      SYNC_STAGES  = 2,
+    parameter realtime OUTPUT_DELAY = 100ps
 ) (
     input logic aclk,
     input logic aresetn,
@@ -35,19 +36,24 @@ module dzg_gls_reset_checker #(
   wire [8:0] controls = {held_low, m_axis_tlast, m_axis_tuser};
 
   bit reset_seen;
-  bit low_at_last_sample;
+  realtime reset_fall;
   int unsigned edges_released;
   longint unsigned reset_cycles;
   longint unsigned released_cycles;
+  longint unsigned skipped_samples;
 
   initial begin
-    reset_seen         = 1'b0;
-    low_at_last_sample = 1'b0;
-    reset_cycles       = 0;
-    released_cycles    = 0;
+    reset_seen      = 1'b0;
+    reset_fall      = 0;
+    reset_cycles    = 0;
+    released_cycles = 0;
+    skipped_samples = 0;
   end
 
-  always @(negedge aresetn) reset_seen = 1'b1;
+  always @(negedge aresetn) begin
+    reset_seen = 1'b1;
+    reset_fall = $realtime;
+  end
 
   // edges with aresetn high, up to the synchronizer depth
   always @(posedge aclk or negedge aresetn) begin
@@ -62,20 +68,19 @@ module dzg_gls_reset_checker #(
   // Checks
   // ===========================================================================
 
-  // Sampled mid-cycle, once the zero-delay netlist has settled. A reset
-  // that asserts at a sampling edge is first checked at the next one,
-  // because the shell's output delay still shows the state before it.
+  // Sampled mid-cycle, once the zero-delay netlist has settled. The #0 lets
+  // a reset driven at this edge be seen first. A reset that fell within the
+  // shell's output delay is not yet at the ports, so that sample is skipped.
   always @(negedge aclk) begin
-    if (reset_seen && !aresetn && !low_at_last_sample) begin
-      low_at_last_sample = 1'b1;
+    #0;
+    if (reset_seen && !aresetn && ($realtime - reset_fall <= OUTPUT_DELAY)) begin
+      skipped_samples++;
     end else if (reset_seen && (!aresetn || (edges_released < SYNC_STAGES))) begin
-      low_at_last_sample = !aresetn;
       reset_cycles++;
       a_low_in_reset :
       assert (!$isunknown(held_low) && (held_low == '0))
       else dzg_tb_pkg::report_error($sformatf("reset_checker: outputs %b in reset", held_low));
     end else if (reset_seen) begin
-      low_at_last_sample = 1'b0;
       released_cycles++;
       a_known :
       assert (!$isunknown(controls))
@@ -88,7 +93,8 @@ module dzg_gls_reset_checker #(
   // ===========================================================================
 
   final begin
-    $display("RESET_CHECK %0d cycles in reset, %0d after release", reset_cycles, released_cycles);
+    $display("RESET_CHECK %0d cycles in reset, %0d after release, %0d skipped at a reset edge",
+             reset_cycles, released_cycles, skipped_samples);
     if ((reset_cycles == 0) || (released_cycles == 0)) $error("reset_checker: a phase unchecked");
   end
 
