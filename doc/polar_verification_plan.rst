@@ -359,7 +359,7 @@ Registers                   Reset values, reserved and unmapped offsets,
 
 ``make polar-gls`` passed with 311 input beats, 57 output beats and 38
 register checks, no mismatch, in 11,357 cycles, the same count as the RTL
-of the L_MAX = 4 build gives for this test. The reset checker saw 8 cycles
+of the L_MAX = 4 build gives for this test. The reset checker saw 9 cycles
 in reset and 11,348 after release. Copies of the netlist with one output
 inverter changed to a buffer, one inverter of the list unit changed, and the
 reset of the ``s_axil_bvalid`` flop tied off each failed the test.

@@ -159,8 +159,10 @@ Release 1.0 now holds the acquired stream starts, the gated pass of the
 in-loop CRC, the header count at a soft reset and the soft-reset isolation.
 The following were run on the RTL of this release: `make ci` within
 `.ci/run` on a clean clone, `make accuracy`, `make accuracy-study`,
-`make synth`, `make synth-nw8`, `make pnr`, `make pnr-timing`, `make equiv`
-and `make gls`. `make sweep` was run on the new worker before the soft-reset
+`make synth-nw32`, `make synth-nw8`, `make pnr-nw8`, `make pnr-timing`,
+`make equiv` and `make gls`, the last five again within `make pnr` on a
+clean clone after the synthesis and layout targets were regrouped, with the
+same figures. `make sweep` was run on the new worker before the soft-reset
 changes, which do not touch the decoder's schedule. Of `make formal`, only
 the parts in `make ci` were run again (the K = 40 addressing proof and the
 unbounded ordering proof), because the addressing units are unchanged. The
@@ -489,7 +491,7 @@ named.
 | Loss to exact CA-SCL at 10% BLER, A = 501 E = 1,024 and A = 200 E = 400 | 0.2 dB | 0.04 dB at both | `make polar-accuracy` |
 | RTL against the model on 40 blocks of the accuracy runs | bit-exact | bit-exact | `make polar-test-top` (`accuracy40`) |
 | Synthesis, full size (L_MAX = 8, P = 32), slow corner, 384 MHz | no negative slack | 505,955 cells and 12 macros, +5 ps with the layout estimate, +35.9 ps with ideal clocks | `make polar-synth` |
-| Synthesis, L_MAX = 4 (units kept apart), slow corner, 384 MHz | no negative slack | 278,019 cells and 12 macros, +520 ps with the layout estimate, -142.7 ps with ideal clocks before the layout's buffering | `make polar-synth-l4` |
+| Synthesis, L_MAX = 4 (units kept apart), slow corner, 384 MHz | no negative slack by the layout estimate, the netlist of the layout | 278,019 cells and 12 macros, +520 ps with the layout estimate; -142.7 ps with ideal clocks on the operation bus into pe, which the layout buffers (next row) | `make polar-synth-l4` |
 | Layout, L_MAX = 4, WC and BC corners | every net routed, no DRC violation, no negative slack | 0 unrouted nets, 0 DRC violations, setup +195.0 ps (WC) and +1,176.8 ps (BC), hold +47.5 ps (WC) and +11.5 ps (BC); 305,540 cells, 12 macros, core 87,665 um2 | `make polar-pnr`, `make polar-pnr-timing` |
 | Equivalence of the routed L_MAX = 4 netlist to the RTL | proved | 12 of 12 jobs proved: the glue, every unit but pe, and the whole block, which covers pe |  `make polar-equiv` |
 | Synthesized L_MAX = 4 netlist, one top-level test from unknown state | bit-exact, control outputs known after reset | bit-exact on 17 jobs of both CRCs, every rate-matching mode, N = 32 to 1,024 and lists of 1, 2 and 4, with three rejected jobs and register traffic; every control output known | `make polar-gls` |
