@@ -35,6 +35,9 @@ WORKER_ANY = re.compile(r"^\s*\S+\s+\\?g_worker\[(\d+)\]\.")
 REGISTER_CELL = re.compile(r"^\s*(\S*DFF\S*|\S*DHLx\S*|\S*DLLx\S*)\s+\\?(\S+)")
 WRAPPER_REGISTER = re.compile(r"\.u_ram\.(?!rd_sel_q[\[$])")
 
+# The clock of every block
+CLOCK_MHZ = 384
+
 SECTION = re.compile(r"^=== (\S+) ===$")
 FLOW_040 = re.compile(
     r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
@@ -185,6 +188,8 @@ def check(log_path, netlist_path, worst_count, block):
         if slack < 0:
             print(f"  {slack:9.1f}  {start} -> {end}")
 
+    if log["period"] > 1e6 / CLOCK_MHZ:
+        failures.append(f"clock period {log['period']} ps is longer than {CLOCK_MHZ} MHz allows")
     if log["estimate_slack"] < 0:
         failures.append(f"clock missed by {-log['estimate_slack']} ps")
 

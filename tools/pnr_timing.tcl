@@ -3,7 +3,7 @@
 # =============================================================================
 
 # Usage: laypnr -exit tools/pnr_timing.tcl, with RESULTS_DIR, PLATFORM_DIR,
-# WC_LIB_FILES, BC_LIB_FILES and NETLIST_OUT in the environment
+# WC_LIB_FILES, BC_LIB_FILES, NETLIST_OUT and SDC_OUT in the environment
 
 proc figure {name value} {
   puts [format "figure %-22s %s" $name $value]
@@ -108,6 +108,21 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators
 # =============================================================================
 
 write_verilog -remove_cells [dict keys $physical_masters] $::env(NETLIST_OUT)
+
+# =============================================================================
+# Constraints
+# =============================================================================
+
+# The constraints as the timer holds them, one port to a line, for the
+# clock, port delay and exception checks of check_pnr.py. The check comes
+# after the timing reports, which print the warnings of the libraries.
+write_sdc -no_timestamp $::env(SDC_OUT)
+puts "=== ports ==="
+foreach port [get_ports *] {
+  puts "port [get_full_name $port] [get_property $port direction]"
+}
+puts "=== constraints ==="
+check_setup -verbose
 
 # =============================================================================
 # Figures

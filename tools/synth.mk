@@ -115,11 +115,11 @@ polar-synth-list:
 pnr: equiv gls ldpc-equiv ldpc-gls polar-equiv polar-gls
 
 PNR_HOME       ?= $(abspath $(SYN_BUILD)/pnr)
-PNR_NETLIST    ?= $(abspath $(SYN_BUILD)/nw8/dzg_tdec.v)
-PNR_CONFIG     ?= syn/config.mk
-PNR_SDC        ?= syn/dzg_tdec.sdc
-PNR_NICKNAME   ?= dzg_tdec_nw8
-PNR_TARGET     ?= route
+PNR_NETLIST     = $(abspath $(SYN_BUILD)/nw8/dzg_tdec.v)
+PNR_CONFIG      = syn/config.mk
+PNR_SDC         = syn/dzg_tdec.sdc
+PNR_NICKNAME    = dzg_tdec_nw8
+PNR_TARGET      = route
 PNR_CORES      ?= $(JOBS)
 PNR_RESULTS     = $(PNR_HOME)/results/asap7/$(PNR_NICKNAME)/base
 PNR_WC_LIBS     = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
@@ -128,7 +128,7 @@ PNR_INPUTS      = $(PNR_NETLIST) $(abspath $(PNR_CONFIG) $(PNR_SDC) tools/pnr_ho
 
 # LDPC decoder, laid out by the same recipes under its own settings
 LDPC_PNR_HOME    ?= $(abspath $(SYN_BUILD)/ldpc-pnr)
-LDPC_PNR_NETLIST ?= $(abspath $(SYN_BUILD)/ldpc-z96/dzg_ldpc.v)
+LDPC_PNR_NETLIST  = $(abspath $(SYN_BUILD)/ldpc-z96/dzg_ldpc.v)
 LDPC_PNR_ROUTED   = $(LDPC_PNR_HOME)/dzg_ldpc_routed.v
 
 ldpc-pnr ldpc-pnr-timing: PNR_HOME     = $(LDPC_PNR_HOME)
@@ -140,7 +140,7 @@ ldpc-pnr ldpc-pnr-timing: PNR_ROUTED   = $(LDPC_PNR_ROUTED)
 
 # Polar decoder at L_MAX = 4, likewise
 POLAR_PNR_HOME    ?= $(abspath $(SYN_BUILD)/polar-pnr)
-POLAR_PNR_NETLIST ?= $(abspath $(SYN_BUILD)/polar-l4/dzg_polar.v)
+POLAR_PNR_NETLIST  = $(abspath $(SYN_BUILD)/polar-l4/dzg_polar.v)
 POLAR_PNR_ROUTED   = $(POLAR_PNR_HOME)/dzg_polar_routed.v
 
 polar-pnr polar-pnr-timing: PNR_HOME     = $(POLAR_PNR_HOME)
@@ -173,7 +173,8 @@ pnr-nw8 ldpc-pnr polar-pnr:
 	mkdir -p $(PNR_HOME)
 	sha256sum $(PNR_INPUTS) > $(PNR_HOME)/inputs.new
 	cmp -s $(PNR_HOME)/inputs.new $(PNR_HOME)/inputs.sha256 || \
-	  rm -rf $(PNR_HOME)/results $(PNR_HOME)/logs $(PNR_HOME)/reports $(PNR_HOME)/objects
+	  rm -rf $(PNR_HOME)/inputs.sha256 $(PNR_HOME)/results $(PNR_HOME)/logs \
+	    $(PNR_HOME)/reports $(PNR_HOME)/objects
 	cd $(PNR_HOME) || exit 1; keep=""; \
 	  if [ -f $(PNR_RESULTS)/1_2_yosys.v ]; then \
 	    keep="-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc"; \
@@ -197,15 +198,16 @@ pnr-timing ldpc-pnr-timing polar-pnr-timing:
 	@test -f $(PNR_RESULTS)/5_route.odb || { echo "FAIL: no routed layout"; exit 1; }
 	@sha256sum $(PNR_INPUTS) | cmp -s - $(PNR_HOME)/inputs.sha256 || \
 	  { echo "FAIL: the layout is older than its netlist or settings"; exit 1; }
-	rm -f $(PNR_HOME)/timing.log $(PNR_ROUTED)
+	rm -f $(PNR_HOME)/timing.log $(PNR_HOME)/timing.sdc $(PNR_ROUTED)
 	cd $(PNR_HOME) && \
 	  RESULTS_DIR=$(PNR_RESULTS) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 	  WC_LIB_FILES="$(PNR_WC_LIBS)" BC_LIB_FILES="$(PNR_BC_LIBS)" NETLIST_OUT=$(PNR_ROUTED) \
+	  SDC_OUT=$(PNR_HOME)/timing.sdc \
 	  /usr/bin/time -f 'wall %e s, peak %M KiB' \
 	  $(LAYOUT_BIN) -exit $(abspath tools/pnr_timing.tcl) > $(PNR_HOME)/timing.log 2>&1 || \
 	  { tail -n 20 $(PNR_HOME)/timing.log; echo "FAIL: timing run stopped"; exit 1; }
 	$(PYTHON) tools/check_pnr.py $(PNR_HOME)/timing.log --stage-logs $(PNR_HOME)/logs/asap7/$(PNR_NICKNAME)/base \
-	  --sdc $(PNR_RESULTS)/5_route.sdc
+	  --sdc $(PNR_HOME)/timing.sdc
 
 # ---------------------------------------------------------------------------
 # Equivalence: one job per unit and parameter set, and one for the top's glue
@@ -215,7 +217,7 @@ EQ_BUILD      ?= $(abspath $(SYN_BUILD)/equiv)
 EQ_WALL       ?= 1800
 EQ_JOBS       ?= 4
 EQ_THREADS    ?= 2
-EQ_ARGS       ?=
+EQ_ARGS        =
 
 # one run: netlist, build folder, file list, units, top, then any further
 # options of the script
