@@ -394,4 +394,6 @@ whole block                              305,540   proved  240
 
 Before the top's job is checked, five unit inputs that the layout left on
 floating nets, none of them read by its unit, are joined to the outputs that
-drive them in the RTL.
+drive them in the RTL. ``make polar-equiv-synth`` proved the synthesized netlist
+with the same jobs, which holds one reset synchronizer module for both
+instances, so 11 of 11 jobs, the whole block in 185 s.

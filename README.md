@@ -24,10 +24,10 @@ is far beyond 40,000 cells: the turbo decoder at 8 workers, the LDPC decoder
 at Z_MAX = 96 and the polar decoder at L_MAX = 4. Each is laid out whole,
 with every one of its units, from one flow settings file and one SDC of its
 own in `syn/`. For each block `make pnr` synthesizes the layout size, lays
-it out, times the routed layout at the WC and BC corners with its routing
-and DRC checks, proves the routed netlist equal to the RTL and runs the
-gate-level test, and it fails at the first check that is not met. The
-figures are in each block's table below and in `tools/README.rst`.
+it out, times the routed layout at the WC and BC corners with its routing,
+DRC and constraint checks, proves the routed netlist equal to the RTL and
+runs the gate-level test, and it fails at the first check that is not met.
+The figures are in each block's table below and in `tools/README.rst`.
 
 ## Turbo decoder
 
@@ -512,7 +512,7 @@ widths are in the architecture, section 5.
 The following were run on the RTL of this landing: `make polar-ci` (in
 `.ci/run` on a clean clone), `make polar-synth`, `make polar-synth-l4`,
 `make polar-pnr`, `make polar-pnr-timing`, `make polar-equiv` and
-`make polar-gls` (within `make pnr` on a clean clone), and the order, bank,
+`make polar-gls` (within `make pnr` on a clean clone), `make polar-equiv-synth`, and the order, bank,
 release and packer proofs of `make polar-formal`. The unit-alone synthesis
 runs, `make polar-accuracy` and the other tasks of `make polar-formal` were
 run on the RTL of the first landing, and the units they cover are unchanged
