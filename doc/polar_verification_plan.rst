@@ -247,13 +247,13 @@ soft reset in each state and with each held beat, and a path chosen at a rank
 above 0.
 
 Verilator 5.052 cannot build every testbench of the block, so the coverage
-run differs from the Poppy runs as follows. The bound checkers are left out of
+run differs from the runs of ``make polar-test`` as follows. The bound checkers are left out of
 the Verilator builds, because the sched and psum checkers use ``$past`` of a
 variable index, which the simulator folds to an unknown, and the options that
 avoid it break ``inside`` with enumeration items in the pe and sched checkers.
 The sched, pe, egress, ingress and regs unit testbenches are skipped, each
 with its reason printed in every run. The checkers and the skipped
-testbenches run in every Poppy run of ``make polar-test``.
+testbenches run in every run of ``make polar-test``.
 
 5. Formal proofs
 ================
@@ -261,7 +261,7 @@ testbenches run in every Poppy run of ``make polar-test``.
 ``make polar-formal-ci`` runs the harness properties in simulation and every
 induction below, and ``make polar-formal`` adds the longer runs. Every proof
 builds the RTL at N_MAX = 32 and P = 4, and every property is also written as
-concurrent SVA and run in Poppy by the simulation harness
+concurrent SVA and run in simulation by the harness
 ``dv/polar/formal/tb_polar_formal_sva.sv``, which drives every harness at
 random for 20,000 cycles. The following table lists the proofs.
 
@@ -335,9 +335,11 @@ gone from the netlist. The testbench reads no net inside the netlist, and
 the soft-reset isolation sweep, which needs the datapath reset net, ends
 with a failure if it is asked for in this build.
 
-The recipe holds 17 jobs with lists of 1, 2 and 4, each checked bit-exact
-against the model with its rank, metric and CRC verdict. They cover the
-items in the following table.
+The recipe holds 17 jobs. Fourteen decode, with lists of 1, 2 and 4, and
+three are rejected. Every output beat, the status beats of the rejected
+jobs included, is checked bit-exact against the model, so each decoded job
+is checked with its rank, metric and CRC verdict. The jobs cover the items
+in the following table.
 
 ==========================  =================================================
 Item                        Jobs
@@ -371,29 +373,30 @@ whole block. The whole-block job reads the stages that synthesis wrote as
 hints, and it covers pe, whose penalty sums stay open in a job of their
 own. It runs with the checker's control rule off, which the other jobs keep
 (tools README, section 5). The following table gives the jobs of
-``make polar-equiv`` on the routed netlist of the present RTL, run with four
-jobs of two threads at once. The layout gives the two reset synchronizers
+``make polar-equiv`` on the routed netlist of the present RTL, run within
+``make pnr`` on a clean clone with four jobs of two threads at once. The layout gives the two reset synchronizers
 modules of their own, and each has its own job.
 
 =======================================  ========  ======  =======
 Job                                      Cells     Result  Seconds
 =======================================  ========  ======  =======
 top                                      1,693     proved  1
-dzg_polar_chmem                          40,037    proved  16
-dzg_polar_construct                      46,056    proved  22
-dzg_polar_egress                         17,822    proved  5
-dzg_polar_ingress                        5,851     proved  9
+dzg_polar_chmem                          40,037    proved  15
+dzg_polar_construct                      46,056    proved  25
+dzg_polar_egress                         17,822    proved  4
+dzg_polar_ingress                        5,851     proved  8
 dzg_polar_list                           3,753     proved  2
-dzg_polar_psum                           40,032    proved  8
+dzg_polar_psum                           40,032    proved  9
 dzg_polar_regs                           1,930     proved  1
 dzg_polar_sched                          955       proved  1
 dzg_reset_sync                           10        proved  1
 dzg_reset_sync (soft reset copy)         15        proved  1
-whole block                              305,540   proved  240
+whole block                              305,540   proved  239
 =======================================  ========  ======  =======
 
-Before the top's job is checked, five unit inputs that the layout left on
-floating nets, none of them read by its unit, are joined to the outputs that
-drive them in the RTL. ``make polar-equiv-synth`` proved the synthesized netlist
-with the same jobs, which holds one reset synchronizer module for both
-instances, so 11 of 11 jobs, the whole block in 185 s.
+Before the top's job is checked, five floating nets that the layout left
+on unit inputs, none of them read by its unit, are joined to the outputs
+that drive them in the RTL. ``make polar-equiv-synth`` proved the
+synthesized netlist with the same jobs. That netlist holds one reset
+synchronizer module for both instances, so it has 11 jobs, and the whole
+block took 185 s.

@@ -23,7 +23,9 @@ through layout sign-off at a reduced size, because each block at full size
 is far beyond 40,000 cells: the turbo decoder at 8 workers, the LDPC decoder
 at Z_MAX = 96 and the polar decoder at L_MAX = 4. Each is laid out whole,
 with every one of its units, from one flow settings file and one SDC of its
-own in `syn/`. For each block `make pnr` synthesizes the layout size, lays
+own in `syn/`. The layout sizes are still past 40,000 cells (322,049,
+171,961 and 305,540 cells with a signal pin), and each meets the clock and
+routes whole. For each block `make pnr` synthesizes the layout size, lays
 it out, times the routed layout at the WC and BC corners with its routing,
 DRC and constraint checks, proves the routed netlist equal to the RTL and
 runs the gate-level test, and it fails at the first check that is not met.
@@ -190,9 +192,9 @@ simulated; the gate-level test runs on the synthesized netlist.
   checked in simulation only.
 - The equivalence jobs let an unknown value of the RTL match any value of
   the netlist and compare coarse cells, as the reference needs, which leaves
-  some checks off. Before the top-level job is checked, 44 unit inputs that
-  the layout left on floating nets, none of them read by its unit, are joined
-  to the outputs that drive them in the RTL.
+  some checks off. Before the top-level job is checked, 44 floating nets
+  that the layout left on unit inputs, none of them read by its unit, are
+  joined to the outputs that drive them in the RTL.
 - Hold slack at the fast corner is +8.1 ps. The timer skips some XOR and
   XNOR arcs of the fast-corner cell library, and one maximum-slew violation
   is reported but not checked.
@@ -536,7 +538,7 @@ simulated; the gate-level test runs on the synthesized netlist.
 - The coverage run in Verilator builds neither the bound checkers nor the
   sched, pe, egress, ingress and register unit testbenches, for the
   simulator limits given in the verification plan, section 4. They run in
-  every Poppy run of `make polar-test`.
+  every run of `make polar-test`.
 - Formal gaps: the channel-bank ownership property is bounded at depth 24,
   the bound on the frees of a length-error job's bank and map is not proved
   (the bound checkers check it in simulation), soft reset is not part of the
