@@ -13,7 +13,7 @@ turbo decoder's under Running below, the LDPC decoder's as `ldpc-ci` and the
 polar decoder's as `polar-ci`). The turbo decoder's addressing proof, which
 is single-threaded and the longest step, and the polar decoder's checks run
 beside the other checks, which run one after another. On a clean clone
-`.ci/run` of the three blocks took 1,737 seconds on 8 cores. The tools
+`.ci/run` of the three blocks took 1,339 seconds on 8 cores. The tools
 behind each step, and their versions, are listed in `tools/README.rst`, and
 their command lines live in `tools/`.
 
