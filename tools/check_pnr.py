@@ -9,10 +9,11 @@ import re
 import sys
 from pathlib import Path
 
+from check_synth import CLOCK_MHZ, sections
+
 FIGURE = re.compile(r"^figure (\S+)\s+(\S+)\s*$", re.M)
 WALL = re.compile(r"^wall ([\d.]+) s, peak (\d+) KiB", re.M)
 ELAPSED = re.compile(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec", re.M)
-SECTION = re.compile(r"^=== (\S+) ===$")
 PORT = re.compile(r"^port (\S+) (input|output|bidirect|power|ground)$")
 SETUP_WARNING = re.compile(r"^Warning: There (?:is|are) (\d+) (.+?)\.$")
 
@@ -27,9 +28,6 @@ CORNERS = ("WC", "BC")
 # Figures that must be exactly zero
 ZERO = ("unrouted_nets", "wiring_faults", "drc_violations")
 
-# The clock of every block
-CLOCK_MHZ = 384
-
 # Timing exceptions with their reasons. The reset is asynchronous and enters
 # through the reset synchronizer, whose output is timed.
 ALLOWED_EXCEPTIONS = {
@@ -42,19 +40,6 @@ def read(path):
         return Path(path).read_text(errors="replace")
     except OSError as error:
         raise SystemExit(f"FAIL: {error}")
-
-
-def sections(text):
-    found = {}
-    name = None
-    for line in text.splitlines():
-        match = SECTION.match(line)
-        if match:
-            name = match.group(1)
-            found.setdefault(name, [])
-        elif name:
-            found[name].append(line)
-    return found
 
 
 def wall_seconds(text):
@@ -135,8 +120,7 @@ def check_constraints(sdc_text, ports):
     for name, direction in ports:
         if name in clock_ports:
             continue
-        kind = {"input": "input", "output": "output"}.get(direction)
-        if kind is None or bounds.get((kind, name), set()) != {"min", "max"}:
+        if bounds.get((direction, name)) != {"min", "max"}:
             lacking.append(name)
     print(f"{'ports_without_min_max':<24} {len(lacking)}")
     if lacking:
